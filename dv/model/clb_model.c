@@ -109,6 +109,7 @@ struct lbist_result {
   long long stored_shifts;
   unsigned *chain_in;
   unsigned pattern_count;
+  int faulted;
 };
 
 struct compressed_state {
@@ -134,6 +135,7 @@ static struct {
   unsigned domain_mask;
   unsigned long long tap_mask[MAX_CHAINS];
   int test_active;
+  int mode_change_open;
   unsigned char x_source[MAX_CHAINS];
   unsigned stopped_domains;
   struct registers regs;
@@ -385,23 +387,23 @@ static unsigned capture_domain_mask(unsigned pattern) {
   return 0;
 }
 
-static void core_capture_pattern(unsigned pattern) {
+/* returns 1 when a stopped domain faulted, which ends the run with no further capture */
+static int core_capture_pattern(unsigned pattern) {
   unsigned domains = capture_domain_mask(pattern);
   int d, pulse;
   core_normalize();
   for (d = 0; d < model.num_domains; d++) {
     int pulses = (int)((model.regs.pulse_cfg >> (2 * d)) & 3u) + 1;
     if (!((domains >> d) & 1u)) continue;
-
-    /* the done watchdog closes the handshake of a stopped domain, which keeps its state */
     if ((model.stopped_domains >> d) & 1u) {
       clb_model_clock_fault(d);
-      continue;
+      return 1;
     }
     for (pulse = 0; pulse < pulses; pulse++)
       capture_pulse(model.num_chains, model.num_domains, model.num_io, model.core_length, d,
                     model.core, NULL, model.x_source, model.row_scratch, model.row_saved);
   }
+  return 0;
 }
 
 /* compaction of one unload cycle, returns the channel word and sets unknown channels */
@@ -439,6 +441,7 @@ static void lbist_run(void) {
 
   core_resize((int)length);
   model.lbist.pattern_count = patterns;
+  model.lbist.faulted = 0;
   model.lbist.num_shifts = (long long)(patterns + 1) * length;
   model.lbist.stored_shifts =
       model.lbist.num_shifts < MAX_STORED_SHIFTS ? model.lbist.num_shifts : MAX_STORED_SHIFTS;
@@ -466,14 +469,19 @@ static void lbist_run(void) {
       q = clb_model_toggle_step(q);
       index++;
     }
-    if (p < patterns) core_capture_pattern(p);
+    if (p < patterns && core_capture_pattern(p)) {
+      model.lbist.faulted = 1;
+      break;
+    }
   }
 
   model.lbist.signature = misr;
-  model.lbist.signature_known = !x_seen;
+  model.lbist.signature_known = !x_seen && !model.lbist.faulted;
   model.lbist.run_cycles =
-      5LL + settle + (long long)patterns * (length + 2LL * settle + window) + length;
+      6LL + settle + (long long)patterns * (length + 2LL * settle + window) + length;
 }
+
+static void command_stop(void);
 
 /* compressed scan */
 static int cs_reserve(int shifts) {
@@ -552,7 +560,7 @@ static int cs_pattern_words(int high_cycles, const unsigned *words) {
 
   /* capture */
   model.cs.active_code = model.cs.shadow_code;
-  core_capture_pattern(model.cs.patterns);
+  if (core_capture_pattern(model.cs.patterns)) command_stop();
   model.cs.patterns++;
   return 0;
 }
@@ -770,6 +778,7 @@ static void registers_reset(void) {
   model.run.pattern_index_known = 1;
   model.run.run_cycles_known = 1;
   model.test_active = 0;
+  model.mode_change_open = 0;
 }
 
 static int busy(void) { return model.run.kind != RUN_NONE; }
@@ -850,7 +859,7 @@ static int configuration_valid(void) {
   unsigned toggle_seed = (model.regs.toggle_cfg >> 16) & 0xFFFFu;
   unsigned length = model.regs.chain_cfg & 0x1FFFu;
   unsigned init_cycles = (model.regs.chain_cfg >> 24) & 0xFFu;
-  if (!model.test_active) return 0;
+  if (!model.test_active || !(model.regs.ctrl & CTRL_TEST_MODE)) return 0;
   if (weight > MAX_TOGGLE_WEIGHT) return 0;
   if ((model.regs.toggle_cfg & TOGGLE_CFG_ENABLE) && weight != 0 && toggle_seed == 0) return 0;
   if (model.regs.ctrl & CTRL_MODE) return init_cycles >= (unsigned)model.code_cycles;
@@ -941,9 +950,16 @@ int clb_model_access(int master, int write, int word_addr, unsigned int wdata, i
 
   if (busy()) return 1;
   switch (word_addr) {
-    case ADDR_CTRL:
+    case ADDR_CTRL: {
+      unsigned old_mode = model.regs.ctrl & CTRL_TEST_MODE;
+      if (model.mode_change_open && (byte_mask & 0xFFu)) return 1;
       model.regs.ctrl = merge(model.regs.ctrl, wdata, byte_mask, CTRL_MODE | CTRL_TEST_MODE);
+      if ((model.regs.ctrl & CTRL_TEST_MODE) != old_mode) {
+        model.mode_change_open = 1;
+        model.test_active = 0;
+      }
       break;
+    }
     case ADDR_CHAIN_CFG:
       model.regs.chain_cfg = merge(model.regs.chain_cfg, wdata, byte_mask, CHAIN_CFG_MASK);
       break;
@@ -1027,20 +1043,37 @@ void clb_model_engine_reset(void) {
   registers_reset();
 }
 
-void clb_model_set_test_active(int active) { model.test_active = active != 0; }
+void clb_model_set_test_active(int active) {
+  model.test_active = active != 0;
+  if (model.test_active) model.mode_change_open = 0;
+}
+
+void clb_model_mode_change_closed(void) { model.mode_change_open = 0; }
+
+int clb_model_mode_change_open(void) { return model.mode_change_open; }
 
 /* events */
 void clb_model_run_complete(void) {
   if (model.run.kind != RUN_LBIST) return;
-  model.regs.signature = model.lbist.signature;
-  model.regs.pattern_index = model.lbist.pattern_count;
-  model.regs.run_cycles = (unsigned)model.lbist.run_cycles;
   model.regs.status &= ~(STATUS_PASS | STATUS_FAIL);
   model.regs.status |= STATUS_DONE;
-  model.regs.status |= model.lbist.signature == model.regs.expect ? STATUS_PASS : STATUS_FAIL;
   model.run.kind = RUN_NONE;
   model.run.stop_pending = 0;
   model.run.busy_known = 1;
+
+  /* a domain fault ends the run early with a fail */
+  if (model.lbist.faulted) {
+    model.regs.status |= STATUS_FAIL;
+    model.run.result_known = 1;
+    model.run.signature_known = 0;
+    model.run.pattern_index_known = 0;
+    model.run.run_cycles_known = 0;
+    return;
+  }
+  model.regs.signature = model.lbist.signature;
+  model.regs.pattern_index = model.lbist.pattern_count;
+  model.regs.run_cycles = (unsigned)model.lbist.run_cycles;
+  model.regs.status |= model.lbist.signature == model.regs.expect ? STATUS_PASS : STATUS_FAIL;
   model.run.result_known = model.lbist.signature_known;
   model.run.signature_known = model.lbist.signature_known;
   model.run.pattern_index_known = 1;

@@ -32,6 +32,8 @@ extern "C" {
 void clb_model_init(int num_chains, int num_channels, int num_domains, int num_lanes, int num_io);
 void clb_model_engine_reset(void);
 void clb_model_set_test_active(int active);
+void clb_model_mode_change_closed(void);
+int clb_model_mode_change_open(void);
 
 /* register access, returns 1 for an error response */
 int clb_model_access(int master, int write, int word_addr, unsigned int wdata, int wstrb,

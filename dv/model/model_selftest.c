@@ -183,8 +183,8 @@ static void test_steps(void) {
 
 static void setup_lbist(int length, int patterns, int settle, int window, unsigned capture_cfg,
                         unsigned pulse_cfg, unsigned toggle_cfg, unsigned long long seed) {
-  clb_model_set_test_active(1);
   reg_write(CLB_MODEL_MASTER_APB, 0x003, 0x2);
+  clb_model_set_test_active(1);
   reg_write(CLB_MODEL_MASTER_APB, 0x006, (unsigned)length | ((unsigned)settle << 16));
   reg_write(CLB_MODEL_MASTER_APB, 0x007, (unsigned)patterns);
   reg_write(CLB_MODEL_MASTER_APB, 0x008, (unsigned)window | capture_cfg);
@@ -192,6 +192,38 @@ static void setup_lbist(int length, int patterns, int settle, int window, unsign
   reg_write(CLB_MODEL_MASTER_APB, 0x00A, toggle_cfg);
   reg_write(CLB_MODEL_MASTER_APB, 0x00C, (unsigned)seed);
   reg_write(CLB_MODEL_MASTER_APB, 0x00D, (unsigned)(seed >> 32));
+}
+
+/* test mode handshake rules of the register file */
+static void test_mode_changes(void) {
+  unsigned rdata;
+  setup_lbist(8, 2, 1, 10, 0x00010000u, 0, 0, 1);
+  reg_write(1, 0x003, 0x0);
+  check(clb_model_mode_change_open(), "leaving test mode opens a change");
+  clb_model_mode_change_closed();
+  clb_model_set_test_active(1);
+  check(reg_write(1, 0x002, 1) == 1 && (reg_read(0x005) & 0x100u), "start needs TEST_MODE");
+  reg_write(1, 0x005, 0x100);
+
+  check(reg_write(0, 0x003, 0x2) == 0 && !(reg_read(0x005) & 0x10u), "enter test mode");
+  check(reg_write(1, 0x003, 0x0) == 1 && reg_read(0x003) == 0x2u, "ctrl refused while open");
+  check(reg_write(0, 0x003, 0x2) == 1, "same value refused while open");
+  check(clb_model_access(1, 1, 0x003, 0, 0xE, &rdata) == 0, "ctrl without byte 0 while open");
+  check(reg_write(1, 0x002, 1) == 1 && (reg_read(0x005) & 0x100u), "start refused while open");
+  reg_write(1, 0x005, 0x100);
+  clb_model_set_test_active(1);
+  check(!clb_model_mode_change_open() && (reg_read(0x005) & 0x10u), "test active closes");
+  check(reg_write(1, 0x003, 0x3) == 0 && !clb_model_mode_change_open(), "mode alone");
+  check(reg_write(1, 0x003, 0x2) == 0, "mode back");
+
+  check(reg_write(1, 0x003, 0x0) == 0 && !(reg_read(0x005) & 0x10u), "test active clears");
+  check(reg_write(1, 0x002, 1) == 1 && (reg_read(0x005) & 0x100u), "start after leaving");
+  check(reg_write(0, 0x003, 0x2) == 1, "enter refused while leaving");
+  clb_model_mode_change_closed();
+  check(reg_write(0, 0x003, 0x2) == 0, "enter after leaving closed");
+  clb_model_set_test_active(1);
+  reg_write(1, 0x005, 0xFFFFFFFFu);
+  check(reg_read(0x005) == 0x10u, "status after the mode changes");
 }
 
 static void test_registers(void) {
@@ -220,6 +252,7 @@ static void test_registers(void) {
   check(reg_write(1, 0x002, 1) == 1, "start without test active refused");
   check(reg_read(0x005) == 0x100u, "config error set");
   check(reg_write(1, 0x005, 0x100) == 0 && reg_read(0x005) == 0, "config error w1c");
+  test_mode_changes();
 
   setup_lbist(8, 2, 1, 10, 0x00010000u, 0, 0, 1);
   reg_write(1, 0x00A, 0x00000041u);
@@ -265,7 +298,7 @@ static void test_registers(void) {
 }
 
 static int run_cycles_formula(int length, int patterns, int settle, int window) {
-  return 5 + settle + patterns * (length + 2 * settle + window) + length;
+  return 6 + settle + patterns * (length + 2 * settle + window) + length;
 }
 
 static void test_run_cycles(void) {
@@ -286,7 +319,7 @@ static void test_run_cycles(void) {
     check(reg_read(0x012) == (unsigned)c[1], "PATTERN_INDEX after done");
     check(clb_model_num_shifts() == (c[1] + 1) * c[0], "shift count");
   }
-  check(5 + 2 + 3 * (5 + 4 + 20) + 5 == 99, "hand value of T");
+  check(6 + 2 + 3 * (5 + 4 + 20) + 5 == 100, "hand value of T");
 }
 
 /* independent lbist run: plain arrays, one flop per byte, no x sources */
@@ -448,8 +481,8 @@ static void test_rotate(void) {
 
 static void setup_compressed(int length, int init_cycles, unsigned toggle_cfg) {
   clb_model_engine_reset();
-  clb_model_set_test_active(1);
   reg_write(1, 0x003, 0x3);
+  clb_model_set_test_active(1);
   reg_write(1, 0x006, (unsigned)length | (2u << 16) | ((unsigned)init_cycles << 24));
   reg_write(1, 0x008, 40u | 0x000F0000u);
   reg_write(1, 0x00A, toggle_cfg);
@@ -541,12 +574,11 @@ static void test_short_load(void) {
   check(ok, "fall in the init cycles matches a load of init cycles only");
 }
 
-/* a stopped domain closes its handshake through the watchdog and keeps its state */
+/* a stopped domain faults at its capture and ends the run */
 static void test_stopped_domain(void) {
   enum { length = 8, init = 3, shifts = 8 };
   unsigned words[init + shifts];
-  unsigned with_stop[shifts];
-  int i, s, ok;
+  int i;
 
   clb_model_init(128, 4, 4, 8, 16);
   for (i = 0; i < init + shifts; i++) words[i] = (unsigned)random64() & 0xFu;
@@ -555,23 +587,20 @@ static void test_stopped_domain(void) {
   setup_compressed(length, init, 0);
   check(reg_write(1, 0x002, 1) == 0, "stopped domain start");
   check(clb_model_cs_pattern(init + shifts, words) == 0, "stopped domain load");
-  check(clb_model_cs_pattern(init + shifts, words) == 0, "stopped domain unload");
-  for (s = 0; s < shifts; s++) with_stop[s] = clb_model_cs_scan_out(s);
-  check((reg_read(0x005) & 0x00040200u) == 0x00040200u, "stopped domain sets CLOCK_ERROR and its fault");
+  check((reg_read(0x005) & 0x00040200u) == 0x00040200u,
+        "stopped domain sets CLOCK_ERROR and its fault");
+  check(clb_model_reg_known_mask(0x005) == 0xFFFFFFFEu, "fault ends compressed scan as STOP");
+  check(clb_model_cs_pattern(init + shifts, words) == 1, "load after the fault refused");
+  clb_model_run_idle();
+  check((reg_read(0x005) & 0xFu) == 0, "no result after the fault");
 
-  /* with capture off in domain 2 its chains unload the loaded bits, which a second load repeats */
-  ok = 1;
-  for (s = 0; s < shifts; s++) {
-    unsigned expected = 0;
-    int c;
-    for (c = 0; c < 128; c++) {
-      unsigned bit = clb_model_cs_chain_bit(c, length - 1 - s);
-      if (c % 4 != 2) continue;
-      expected ^= bit << (c % 4);
-    }
-    if ((with_stop[s] & 0x4u) != (expected & 0x4u)) ok = 0;
-  }
-  check(ok, "stopped domain unloads its load unchanged");
+  setup_lbist(8, 3, 1, 40, 0x000F0000u, 0, 0, 77);
+  reg_write(1, 0x005, 0xFFFFFFFFu);
+  check(reg_write(1, 0x002, 1) == 0, "lbist start with a stopped domain");
+  check(!clb_model_signature_known(), "signature unknown after a fault");
+  clb_model_run_complete();
+  check((reg_read(0x005) & 0x0004020Fu) == 0x0004020Au, "lbist fault ends with done and fail");
+  check(clb_model_reg_known(0x010) == 0, "SIGNATURE unknown after a fault");
   clb_model_domain_stopped(2, 0);
 }
 

@@ -130,9 +130,9 @@ def open_model(path, init_cycles, length):
         ctypes.POINTER(ctypes.c_uint),
     ]
     model.clb_model_init(NUM_CHAINS, NUM_CHANNELS, NUM_DOMAINS, 8, 16)
-    model.clb_model_set_test_active(1)
     unused = ctypes.c_uint()
     model.clb_model_access(1, 1, ADDR_CTRL, 0x3, 15, ctypes.byref(unused))
+    model.clb_model_set_test_active(1)
     model.clb_model_access(1, 1, ADDR_CHAIN_CFG, length | (2 << 16) | (init_cycles << 24), 15, ctypes.byref(unused))
     model.clb_model_access(1, 1, ADDR_TOGGLE_CFG, 0, 15, ctypes.byref(unused))
     check(model.clb_model_access(1, 1, ADDR_COMMAND, 1, 15, ctypes.byref(unused)) == 0, "model starts compressed scan")
