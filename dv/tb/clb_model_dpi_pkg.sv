@@ -10,6 +10,8 @@ package clb_model_dpi_pkg;
   );
   import "DPI-C" function void clb_model_engine_reset();
   import "DPI-C" function void clb_model_set_test_active(input int active);
+  import "DPI-C" function void clb_model_mode_change_closed();
+  import "DPI-C" function int clb_model_mode_change_open();
 
   // register access, master 0 is the tap and 1 the apb port
   import "DPI-C" function int clb_model_access(

@@ -113,10 +113,37 @@
     clb_model_set_test_active(1);
   endtask
 
+  // A CTRL write of the value it holds changes nothing, so it is refused exactly while a mode
+  // change is open. The first one accepted tells the model that the change has closed.
+  task automatic wait_mode_change_closed(int master, int limit);
+    logic [31:0] ctrl;
+    logic [31:0] rdata;
+    logic [1:0] status;
+    bit error;
+    int cycles;
+    reg_read(master, ADDR_CTRL, ctrl, error);
+    for (int i = 0; i < limit; i++) begin
+      if (master == MASTER_TAP) begin
+        tap_access_raw(1'b1, ADDR_CTRL, ctrl, rdata, status);
+        error = status != ACCESS_OK;
+      end else begin
+        apb_transfer(1'b1, ADDR_CTRL * 4, ctrl, 4'hF, rdata, error, cycles);
+      end
+      if (!error) begin
+        clb_model_mode_change_closed();
+        model_write(master, ADDR_CTRL, ctrl, 4'hF, 1'b0);
+        return;
+      end
+      check(clb_model_mode_change_open() != 0, "CTRL write refused with no mode change open");
+    end
+    fail("mode change still open");
+  endtask
+
   task automatic leave_test_mode(int master);
-    bit seen;
+    logic [31:0] status;
+    bit error;
     reg_write_ok(master, ADDR_CTRL, 32'd0);
-    wait_status(STATUS_TEST_ACTIVE_BIT, 1'b0, 100, seen);
-    check(seen, "TEST_ACTIVE still set after TEST_MODE cleared");
-    clb_model_set_test_active(0);
+    reg_read(master, ADDR_STATUS, status, error);
+    check(status[STATUS_TEST_ACTIVE_BIT] === 1'b0, "TEST_ACTIVE still set after TEST_MODE cleared");
+    wait_mode_change_closed(master, 400);
   endtask

@@ -80,7 +80,7 @@
   endtask
 
   function automatic int run_cycles_formula(lbist_cfg_t cfg);
-    return 5 + cfg.settle + cfg.patterns * (cfg.length + 2 * cfg.settle + cfg.window) + cfg.length;
+    return 6 + cfg.settle + cfg.patterns * (cfg.length + 2 * cfg.settle + cfg.window) + cfg.length;
   endfunction
 
   // The model takes START first, because the shifts begin before the write has completed.
