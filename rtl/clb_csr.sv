@@ -32,6 +32,7 @@ module clb_csr
     input  logic              [ RING_WIDTH-1:0] signature,
     input  logic                                test_active,
     input  logic              [NUM_DOMAINS-1:0] clock_fault_set,
+    input  logic              [NUM_DOMAINS-1:0] mode_open,
     output logic                                irq_status,
     output logic                                lbist_safe,
     output logic                                bist_done,
@@ -125,6 +126,10 @@ module clb_csr
   assign access = tap_valid ? tap_access : apb_access;
 
   // register state
+  logic                                   start_q;
+  logic                                   stop_q;
+  logic                                   mode_written_q;
+  logic                                   mode_open_q;
   logic                                   irq_enable_done;
   logic                                   status_done;
   logic                                   status_pass;
@@ -135,6 +140,13 @@ module clb_csr
   logic                                   status_capture_overrun;
   logic [NUM_DOMAINS-1:0]                 status_domain_fault;
   logic [ MASK_WORDS-1:0][DATA_WIDTH-1:0] mask_words;
+
+  // an accepted START counts as busy until the sequencer has taken it
+  logic                                   busy;
+  logic                                   mode_change_open;
+
+  assign busy = seq_status.busy || start_q;
+  assign mode_change_open = mode_written_q || mode_open_q;
 
   // register views
   logic [ DATA_WIDTH-1:0]                 ctrl_value;
@@ -154,7 +166,7 @@ module clb_csr
     irq_enable_value[IRQ_ENABLE_DONE_BIT] = irq_enable_done;
 
     status_value = '0;
-    status_value[STATUS_BUSY_BIT] = seq_status.busy;
+    status_value[STATUS_BUSY_BIT] = busy;
     status_value[STATUS_DONE_BIT] = status_done;
     status_value[STATUS_PASS_BIT] = status_pass;
     status_value[STATUS_FAIL_BIT] = status_fail;
@@ -191,6 +203,7 @@ module clb_csr
   logic                              mapped;
   logic                              read_only;
   logic                              locked;
+  logic                              mode_gated;
   logic       [      DATA_WIDTH-1:0] read_value;
 
   assign mask_offset = access.addr - ADDR_MASK_BASE;
@@ -201,6 +214,7 @@ module clb_csr
     mapped     = 1'b1;
     read_only  = 1'b0;
     locked     = 1'b0;
+    mode_gated = 1'b0;
     read_value = '0;
     case (access.addr)
       ADDR_ID: begin
@@ -214,6 +228,7 @@ module clb_csr
       ADDR_COMMAND:    read_value = '0;
       ADDR_CTRL: begin
         locked     = 1'b1;
+        mode_gated = 1'b1;
         read_value = ctrl_value;
       end
       ADDR_IRQ_ENABLE: read_value = irq_enable_value;
@@ -264,11 +279,11 @@ module clb_csr
       end
       ADDR_PATTERN_INDEX: begin
         read_only  = 1'b1;
-        read_value = DATA_WIDTH'(seq_status.pattern_index);
+        read_value = start_q ? '0 : DATA_WIDTH'(seq_status.pattern_index);
       end
       ADDR_RUN_CYCLES: begin
         read_only  = 1'b1;
-        read_value = seq_status.run_cycles;
+        read_value = start_q ? DATA_WIDTH'(1) : seq_status.run_cycles;
       end
       default: begin
         if (in_mask) begin
@@ -293,17 +308,18 @@ module clb_csr
   assign compressed_config_valid = cfg.init_cycles >= INIT_CYCLES_WIDTH'(CODE_CYCLES);
   assign toggle_config_valid = cfg.toggle_weight <= TOGGLE_WEIGHT_WIDTH'(MAX_TOGGLE_WEIGHT) &&
       (!cfg.toggle_enable || cfg.toggle_weight == '0 || cfg.toggle_seed != '0);
-  assign config_valid = test_active && toggle_config_valid &&
+  assign config_valid = cfg.test_mode && test_active && toggle_config_valid &&
       (cfg.mode == MODE_LBIST ? lbist_config_valid : compressed_config_valid);
 
   // write rules
   logic [DATA_WIDTH-1:0] byte_mask;
   logic [DATA_WIDTH-1:0] written;
-  logic                  busy;
   logic                  command_write;
   logic                  start_bit;
   logic                  stop_bit;
   logic                  start_request;
+  logic                  start_accept;
+  logic                  mode_write;
   logic                  write_refused;
   logic                  write_enable;
   logic                  config_refused;
@@ -316,18 +332,17 @@ module clb_csr
   end
 
   assign written = (read_value & ~byte_mask) | (access.wdata & byte_mask);
-  assign busy = seq_status.busy;
   assign command_write = access.write && access.addr == ADDR_COMMAND;
   assign start_bit = access.wdata[COMMAND_START_BIT] && byte_mask[COMMAND_START_BIT];
   assign stop_bit = access.wdata[COMMAND_STOP_BIT] && byte_mask[COMMAND_STOP_BIT];
   assign start_request = command_write && start_bit && !stop_bit;
+  assign mode_write = mode_gated && access.wstrb[0];
   assign write_refused = access.write &&
-      (read_only || (locked && busy) || (start_request && (busy || !config_valid)));
+      (read_only || (locked && busy) || (mode_write && mode_change_open) ||
+       (start_request && (busy || !config_valid)));
   assign write_enable = served && access.write && mapped && !write_refused;
   assign config_refused = served && start_request && !busy && !config_valid;
-
-  assign cmd_start = served && start_request && !busy && config_valid;
-  assign cmd_stop = served && command_write && stop_bit;
+  assign start_accept = served && start_request && !busy && config_valid;
   assign status_clear = write_enable && access.addr == ADDR_STATUS ?
       access.wdata & byte_mask & STATUS_W1C_MASK : '0;
 
@@ -335,6 +350,37 @@ module clb_csr
           error: !mapped || write_refused,
           rdata: access.write || !mapped ? '0 : read_value
       };
+
+  // commands
+  // START and STOP reach the sequencer one cycle after they are served, so that the access
+  // decode and the sequencer's next-phase logic are timed in separate cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+      stop_q  <= 1'b0;
+    end else begin
+      start_q <= start_accept;
+      stop_q  <= served && command_write && stop_bit;
+    end
+  end
+
+  assign cmd_start = start_q;
+  assign cmd_stop  = stop_q;
+
+  // mode change
+  // A CTRL write is refused while the last change of TEST_MODE is open in any domain. The
+  // domains report the change from the cycle after the write, so the write itself covers
+  // that first cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_written_q <= 1'b0;
+      mode_open_q    <= 1'b0;
+    end else begin
+      mode_written_q <= write_enable && mode_write &&
+          (written[CTRL_TEST_MODE_BIT] != cfg.test_mode);
+      mode_open_q <= |mode_open;
+    end
+  end
 
   // configuration registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -406,7 +452,7 @@ module clb_csr
         status_done <= 1'b1;
         status_pass <= seq_status.pass;
         status_fail <= !seq_status.pass;
-      end else if (cmd_start) begin
+      end else if (start_accept) begin
         status_done <= 1'b0;
         status_pass <= 1'b0;
         status_fail <= 1'b0;
@@ -472,8 +518,25 @@ module clb_csr
   else $error("apb access not served in the cycle after the tap access");
 
   a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_start |-> !busy && !cmd_stop)
-  else $error("start issued while busy or with stop");
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> !busy)
+  else $error("start accepted while busy");
+
+  a_start_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept |=> cmd_start && busy)
+  else $error("accepted start not passed on in the next cycle");
+
+  a_start_needs_test_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> cfg.test_mode && test_active)
+  else $error("start accepted outside test mode");
+
+  a_mode_write_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      served && access.write && mode_write && mode_change_open |-> !write_enable)
+  else $error("ctrl written while a mode change is open");
+
+  a_mode_stable_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_change_open |=> $stable(cfg.test_mode))
+  else $error("test mode changed while a mode change is open");
 
   a_locked_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) busy |=> $stable(cfg))
