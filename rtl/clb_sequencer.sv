@@ -160,12 +160,18 @@ module clb_sequencer
   logic   hold_count;
   logic   window_end;
   logic   stop_now;
+  logic   fault_now;
+  logic   stoppable;
   logic   timeout_now;
   logic   overrun_now;
   logic   done_now;
 
-  assign stop_now = cmd_stop && (phase != PHASE_IDLE) && (phase != PHASE_COMPARE) &&
-      (phase != PHASE_DRAIN);
+  // A domain fault ends the run like STOP, and in LBIST mode with a fail once the open
+  // handshakes have closed, so a late capture of that domain never meets another domain's
+  // pulses.
+  assign stoppable = (phase != PHASE_IDLE) && (phase != PHASE_COMPARE) && (phase != PHASE_DRAIN);
+  assign stop_now = cmd_stop && stoppable;
+  assign fault_now = (done_fault != '0) && stoppable;
 
   always_comb begin
     phase_next = phase;
@@ -249,9 +255,12 @@ module clb_sequencer
     // an empty capture sequence ends its window in the cycle the pin is seen low
     if (load_end && settle_zero && window_zero) window_end = 1'b1;
 
-    if (stop_now) begin
+    if (stop_now || (fault_now && !lbist)) begin
       window_end = 1'b0;
       phase_next = open_any ? PHASE_DRAIN : PHASE_IDLE;
+    end else if (fault_now) begin
+      window_end = 1'b0;
+      phase_next = PHASE_DRAIN;
     end else if (window_end && ((pending_q != '0) || open_any)) begin
       phase_next = PHASE_DRAIN;
     end
@@ -309,7 +318,7 @@ module clb_sequencer
       end
 
       if (phase == PHASE_IDLE) result_pending_q <= 1'b0;
-      else if (timeout_now) result_pending_q <= 1'b1;
+      else if (timeout_now || (fault_now && lbist && !stop_now)) result_pending_q <= 1'b1;
     end
   end
 
@@ -337,7 +346,8 @@ module clb_sequencer
   // Domains are requested one at a time in both orders, each handshake closing before the
   // next request, so SEQUENTIAL and ROTATE differ only in the set a window starts with.
   assign candidate = lowest_set(pending_q);
-  assign raise_allowed = (phase == PHASE_CAPTURE) && !last_q && !cmd_stop && !open_any;
+  assign raise_allowed = (phase == PHASE_CAPTURE) && !last_q && !cmd_stop && !open_any &&
+      (done_fault == '0);
   assign raise = candidate & ~capture_done & ~done_fault & fast_idle & {NUM_DOMAINS{raise_allowed}};
 
   always_comb begin
@@ -387,7 +397,8 @@ module clb_sequencer
       if (cmd_start) pattern_index_q <= '0;
       else if (window_end) pattern_index_q <= pattern_index_q + 1'b1;
 
-      if (cmd_start) run_cycles_q <= DATA_WIDTH'(1);
+      // the register file served START in the cycle before
+      if (cmd_start) run_cycles_q <= DATA_WIDTH'(2);
       else if (busy_q) run_cycles_q <= run_cycles_q + 1'b1;
 
       timeout_set_q <= timeout_now;
@@ -407,25 +418,35 @@ module clb_sequencer
   end
 
   // clock controller levels
+  // A faulted domain keeps TEST_ACTIVE clear until its handshake has closed, and a cleared
+  // TEST_MODE clears it at once rather than after the acknowledges fall.
+  logic acknowledged_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      test_active   <= 1'b0;
-      cut_test_mode <= 1'b0;
+      acknowledged_q <= 1'b0;
+      cut_test_mode  <= 1'b0;
     end else begin
-      test_active   <= &test_ack;
-      cut_test_mode <= cfg.test_mode;
+      acknowledged_q <= &(test_ack & ~done_fault);
+      cut_test_mode  <= cfg.test_mode;
     end
   end
 
+  assign test_active = acknowledged_q && cfg.test_mode;
+
   // scan enables
+  logic scan_phase;
+
   always_comb begin
     case (phase)
       PHASE_LOAD, PHASE_FILL, PHASE_LEAD_SETTLE, PHASE_SHIFT, PHASE_SETTLE_HIGH, PHASE_WAIT,
           PHASE_INIT, PHASE_SCAN:
-      cut_scan_en = 1'b1;
-      default: cut_scan_en = 1'b0;
+      scan_phase = 1'b1;
+      default: scan_phase = 1'b0;
     endcase
   end
+
+  assign cut_scan_en = scan_phase && test_active;
 
   assign shift_en = (phase == PHASE_SHIFT) || (phase == PHASE_SCAN);
 
