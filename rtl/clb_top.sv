@@ -180,6 +180,7 @@ module clb_top
   logic            [RING_WIDTH-1:0] signature;
   logic                            test_active;
   logic           [NUM_DOMAINS-1:0] clock_fault_set;
+  logic           [NUM_DOMAINS-1:0] mode_open;
 
   clb_csr #(
       .NUM_CHAINS  (NUM_CHAINS),
@@ -210,6 +211,7 @@ module clb_top
       .signature      (signature),
       .test_active    (test_active),
       .clock_fault_set(clock_fault_set),
+      .mode_open      (mode_open),
       .irq_status     (irq_status),
       .lbist_safe     (lbist_safe),
       .bist_done      (bist_done),
