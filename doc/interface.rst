@@ -514,7 +514,7 @@ Every other address is unmapped. The fields are:
    * - STATUS
      - 4
      - TEST_ACTIVE
-     - RO, every domain has acknowledged test mode
+     - RO, test mode is set and every domain has acknowledged it
    * - STATUS
      - 8
      - CONFIG_ERROR
@@ -619,7 +619,9 @@ refused:
 * a write to COMMAND with START set and STOP clear while STATUS.BUSY is set
   (this does not set STATUS.CONFIG_ERROR, whatever the configuration),
 * a write to COMMAND with START set and STOP clear whose configuration is
-  invalid (this also sets STATUS.CONFIG_ERROR).
+  invalid (this also sets STATUS.CONFIG_ERROR),
+* a write to CTRL with byte 0 strobed while a change of TEST_MODE is open (see
+  `CTRL and test mode`_).
 
 START and STOP are in byte 0 of COMMAND, so a COMMAND write with PSTRB[0] clear
 starts and stops nothing and is not refused.
@@ -631,22 +633,47 @@ bits. IRQ_ENABLE and STATUS can be written at any time.
 COMMAND
 ~~~~~~~
 
-START and STOP are pulses that act in the cycle the write is served. A write
-with STOP set performs STOP and ignores START. STOP is always accepted. STOP
-with no run in progress has no effect.
+START and STOP are write-1 pulses. Both are registered once in the register
+file, so the sequencer acts on them in the cycle after the cycle in which the
+write is served. A write with STOP set performs STOP and ignores START. STOP is
+always accepted. STOP with no run in progress has no effect.
 
-START is accepted when STATUS.BUSY is clear and the configuration is valid. It
-then clears STATUS.DONE, PASS and FAIL, PATTERN_INDEX and RUN_CYCLES, and sets
-BUSY, which reads 1 from the next access served. The configuration is valid
-when all of these hold:
+START is accepted when STATUS.BUSY is clear and the configuration is valid. In
+the cycle it is served it clears STATUS.DONE, PASS and FAIL. From the next
+cycle BUSY reads 1, PATTERN_INDEX reads 0 and RUN_CYCLES counts from 1, so a
+second START served in that cycle is refused as busy and a configuration write
+in that cycle is refused as locked. A STOP served in the cycle after an
+accepted START ends that run. The configuration is valid when all of these
+hold in the cycle START is served:
 
-* STATUS.TEST_ACTIVE is set,
+* CTRL.TEST_MODE is set and STATUS.TEST_ACTIVE is set,
 * TOGGLE_CFG.WEIGHT is at most 4,
 * TOGGLE_CFG.SEED is not 0, if TOGGLE_CFG.ENABLE is set and WEIGHT is not 0,
 * in LBIST mode, CHAIN_LENGTH is 1 to 4096, PATTERN_COUNT is not 0 and SEED is
   not 0,
 * in compressed-scan mode, INIT_CYCLES is at least the mask code's cycle count
   (2 in ``clb_large``, 3 in ``clb_small``, see `Mask code`_).
+
+CTRL and test mode
+~~~~~~~~~~~~~~~~~~
+
+CTRL.TEST_MODE hands the domain clocks to the engine. STATUS.TEST_ACTIVE is set
+from the cycle after every domain has acknowledged TEST_MODE = 1 with its fast
+gate shut, and reads 0 from the cycle after a write that clears TEST_MODE, even
+while the domains are still switching back. A domain with a DOMAIN_FAULT from a
+capture handshake holds TEST_ACTIVE clear until that handshake has closed, or
+until test mode has been left and acknowledged and then entered again.
+``cut_scan_en`` is high only while TEST_ACTIVE is set.
+
+A change of TEST_MODE is open from the cycle after the write that changed it
+until every domain has acknowledged the new value or has reported CLOCK_ERROR
+for it. While it is open, a write to CTRL with byte 0 strobed is refused with
+an error response and changes neither MODE nor TEST_MODE. It does not set
+CONFIG_ERROR. A write that leaves TEST_MODE unchanged opens no change. A quick
+1, 0, 1 sequence therefore has its middle write refused until the domains have
+acknowledged the first, so no acknowledge of an older change can be taken for a
+newer one. CTRL is also locked while busy, so TEST_MODE never changes during a
+run.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -660,18 +687,26 @@ the end of that cycle.
   writes to one register therefore leave the APB's value, and a read from one
   master served after a write from the other sees the write.
 * START from both masters in one cycle: the TAP's START is served first. If it
-  is accepted, the APB's START is refused because BUSY is set.
+  is accepted, the APB's START, served in the next cycle, is refused because
+  BUSY is set.
+* START from one master and STOP from the other in one cycle, in either order
+  of service: a START served one cycle before the STOP ends at the end of
+  cycle 2 without a result. A STOP served before the START has no effect on it.
+* TEST_MODE = 0 and START in one cycle or in consecutive cycles. If the CTRL
+  write is served first, START is refused with CONFIG_ERROR because TEST_MODE
+  is clear in its cycle. If START is served first and accepted, the CTRL write
+  is refused because BUSY is set. In neither case does a shift happen with
+  TEST_MODE clear.
 * A W1C write and the hardware setting the same status bit in one cycle: the
   bit stays set.
-* STOP and the end of a run in one cycle: an LBIST run whose compare cycle is
-  the cycle in which STOP is served ends with its result, and the STOP has no
-  effect. STOP served after a capture timeout, while the run waits for its
+* STOP and the end of a run: an LBIST run whose compare cycle is the cycle
+  after the one in which STOP is served ends with its result, and the STOP has
+  no effect. STOP served after a capture timeout, while the run waits for its
   handshakes to close, changes nothing, and the run still ends with DONE and
   FAIL.
-* STOP served in the last cycle of a capture window: the STOP wins, that
-  window is not counted in PATTERN_INDEX and no CAPTURE_TIMEOUT is set.
-* START served in the cycle in which a run ends: START is refused, because BUSY
-  is still set in that cycle.
+* STOP served in the second to last cycle of a capture window: the STOP wins,
+  that window is not counted in PATTERN_INDEX and no CAPTURE_TIMEOUT is set.
+* START served in the last cycle in which BUSY reads 1: START is refused.
 * Which of two accesses presented in different engine cycles is served first
   follows their arrival in the engine, which depends on the synchronizer delay.
   Software that needs an order between the masters must wait for the first
@@ -843,8 +878,9 @@ LBIST mode
 
 Set CTRL.MODE to 0 and CTRL.TEST_MODE to 1, wait for STATUS.TEST_ACTIVE, write
 the configuration and then COMMAND.START. Cycles below are ``bist_clk`` cycles,
-and cycle 0 is the cycle in which START is served. L is CHAIN_LENGTH, P is
-PATTERN_COUNT, S is SE_SETTLE and W is CAPTURE_WINDOW.
+and cycle 0 is the cycle in which START is served. In cycle 1 the sequencer
+takes the registered START and ``cut_scan_en`` is still 0. L is CHAIN_LENGTH,
+P is PATTERN_COUNT, S is SE_SETTLE and W is CAPTURE_WINDOW.
 
 .. list-table::
    :header-rows: 1
@@ -852,14 +888,14 @@ PATTERN_COUNT, S is SE_SETTLE and W is CAPTURE_WINDOW.
    * - Cycles
      - Step
      - ``cut_scan_en``
-   * - 1
+   * - 2
      - Load: ring generator takes SEED, toggle LFSR takes TOGGLE_CFG.SEED, MISR
        and PATTERN_INDEX are cleared
      - 1
-   * - 2
+   * - 3
      - Fill: every hold group takes the ring generator
      - 1
-   * - 3 to 2 + S
+   * - 4 to 3 + S
      - Settle
      - 1
    * - B(p) to B(p) + L - 1
@@ -884,11 +920,11 @@ PATTERN_COUNT, S is SE_SETTLE and W is CAPTURE_WINDOW.
      - Compare with EXPECT
      - 0
 
-with B(p) = 3 + S + p(L + 2S + W) for p = 0 to P - 1 and F = B(P). The ring
+with B(p) = 4 + S + p(L + 2S + W) for p = 0 to P - 1 and F = B(P). The ring
 generator and the toggle LFSR step only in shift cycles, so with every group
 updating, the first two shifts carry the same ``chain_in``. STATUS.DONE,
 ``bist_done`` and the result are set at the end of cycle F + L + 1, so DONE
-first reads 1 in cycle T = 5 + S + P(L + 2S + W) + L, and RUN_CYCLES then reads
+first reads 1 in cycle T = 6 + S + P(L + 2S + W) + L, and RUN_CYCLES then reads
 T. The per-pattern overhead is exactly 2S + W cycles, and no cycle inside a
 load is idle.
 
@@ -931,26 +967,38 @@ domain.
 STOP and the end of a run
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-STOP served in a shift, fill, load or settle cycle ends the run at the end of
-that cycle. STOP served in a capture window raises no further request and ends
-the run once the open handshake has closed. A run ended by STOP has no result:
+STOP acts in the cycle after the one in which it is served. STOP acting in a
+shift, fill, load or settle cycle ends the run at the end of that cycle. STOP
+acting in a capture window raises no further request and ends the run once the
+open handshake has closed. A run ended by STOP has no result:
 DONE, PASS and FAIL stay clear and ``bist_done`` stays low. However a run ends,
 BUSY stays set until every capture request is low and every done that was seen
 has fallen. ``cut_scan_en`` is 0 while the engine is idle.
+
+A DOMAIN_FAULT raised by a capture handshake during a run (see
+`Clock controllers`_) ends the run in the same way in either mode. The engine
+raises no further request, takes the faulted domain's handshake as closed and
+ends the run once every other open handshake has closed. An LBIST run then
+ends with DONE and FAIL set, as after a capture timeout, but the fault itself
+does not set CAPTURE_TIMEOUT. A compressed-scan run ends as if STOP had been
+written, with no result. A late capture of the faulted domain therefore never
+overlaps the pulses of another domain, and START stays refused while the
+faulted domain holds TEST_ACTIVE clear.
 
 Compressed-scan mode
 --------------------
 
 Set CTRL.MODE to 1 and CTRL.TEST_MODE to 1, wait for STATUS.TEST_ACTIVE, write
 the configuration and then COMMAND.START. START sets the active mask code to
-mask all chains and raises ``cut_scan_en``. The engine is ready for the first
-load S cycles after the cycle that served START. The mode ends with
+mask all chains and raises ``cut_scan_en``, both from cycle 2 when START is
+served in cycle 0. The engine is ready for the first load S + 1 cycles after
+the cycle that served START. The mode ends with
 COMMAND.STOP.
 
 The ``scan_en`` pin and the channel word on ``scan_in`` are registered at every
 rising edge of ``bist_clk``. The pin and channel words are ignored in LBIST
 mode. Let t0 be the first cycle in which the pin is high while the engine is
-ready, which after START is any cycle from S on and after a capture sequence
+ready, which after START is any cycle from S + 1 on and after a capture sequence
 any cycle from t1 + 2S + W on (below). Then:
 
 * Cycles t0 + 1 to t0 + I are the init cycles, with I the INIT_CYCLES. Init
