@@ -170,7 +170,7 @@ module clb_sequencer
   // handshakes have closed, so a late capture of that domain never meets another domain's
   // pulses.
   assign stoppable = (phase != PHASE_IDLE) && (phase != PHASE_COMPARE) && (phase != PHASE_DRAIN);
-  assign stop_now = cmd_stop && stoppable;
+  assign stop_now  = cmd_stop && stoppable;
   assign fault_now = (done_fault != '0) && stoppable;
 
   always_comb begin
@@ -573,7 +573,9 @@ module clb_sequencer
   logic            capture_start;
   logic            in_sequence;
   logic            after_sequence_q;
+  logic            ended;
 
+  assign ended = cmd_stop || timeout_now || (done_fault != '0);
   assign sequence_length = SEQUENCE_WIDTH'(cfg.se_settle) + SEQUENCE_WIDTH'(cfg.se_settle) +
       SEQUENCE_WIDTH'(cfg.capture_window);
   assign capture_start = !lbist && load_step_q && !scan_en_q && !dp_ctrl.code_shift;
@@ -585,10 +587,10 @@ module clb_sequencer
       sequence_left_q  <= '0;
       after_sequence_q <= 1'b0;
     end else begin
-      load_step_q      <= (dp_ctrl.code_shift || dp_ctrl.scan_out_valid) && !cmd_stop;
-      after_sequence_q <= in_sequence && !cmd_stop && !timeout_now;
+      load_step_q      <= (dp_ctrl.code_shift || dp_ctrl.scan_out_valid) && !ended;
+      after_sequence_q <= in_sequence && !ended;
 
-      if (cmd_stop || timeout_now) sequence_left_q <= '0;
+      if (ended) sequence_left_q <= '0;
       else if (capture_start && (sequence_length != '0)) sequence_left_q <= sequence_length - 1'b1;
       else if (sequence_left_q != '0) sequence_left_q <= sequence_left_q - 1'b1;
     end

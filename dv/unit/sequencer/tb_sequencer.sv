@@ -36,6 +36,7 @@ module tb_sequencer;
   // one observed cycle
   typedef struct {
     logic                    cut_scan_en;
+    logic                    test_active;
     logic                    shift_en;
     datapath_ctrl_t          ctrl;
     domain_mask_t            request;
@@ -162,7 +163,8 @@ module tb_sequencer;
       sequence_end.push_back(step.size() - 1);
     endfunction
 
-    // T = 5 + S + P(L + 2S + W) + L
+    // T = 6 + S + P(L + 2S + W) + L from the served START, which is the cycle before this
+    // schedule's cycle 0
     function void lbist(run_config c);
       int pattern_length = c.chain_length + 2 * c.settle + c.window;
       put(STEP_START, -1);
@@ -302,6 +304,7 @@ module tb_sequencer;
   domain_mask_t                         fast_idle;
   domain_mask_t                         test_ack = '1;
   domain_mask_t                         done_fault;
+  domain_mask_t                         fault_forced = '0;
   chain_mask_t                          chain_out = '0;
   chain_mask_t                          static_mask = '0;
   chain_mask_t                          masked_out;
@@ -335,7 +338,7 @@ module tb_sequencer;
       .capture_done (capture_done),
       .fast_idle    (fast_idle),
       .test_ack     (test_ack),
-      .done_fault   (done_fault)
+      .done_fault   (done_fault | fault_forced)
   );
 
   // response path behind the sequencer, for the unload checks
@@ -534,6 +537,7 @@ module tb_sequencer;
 
       @(posedge clk);
       observed.cut_scan_en  = cut_scan_en;
+      observed.test_active  = test_active;
       observed.shift_en     = shift_en;
       observed.ctrl         = dp_ctrl;
       observed.request      = capture_req;
@@ -546,6 +550,8 @@ module tb_sequencer;
       observed.chain_out    = chain_out;
       observed.scan_out     = scan_out;
       trace.push_back(observed);
+      expect_true(!cut_scan_en || test_active, $sformatf("cycle %0d cut_scan_en without test_active",
+                                                         n));
 
       if (n > 0 && !status.busy) idle_cycles++;
       if (idle_cycles == 3) break;
@@ -641,8 +647,10 @@ module tb_sequencer;
       expect_true(trace[last_busy].status.pass == pass, $sformatf(
                   "pass %b, expected %b", trace[last_busy].status.pass, pass));
     if (first_idle < trace.size()) begin
-      expect_true(trace[first_idle].status.run_cycles == DATA_WIDTH'(first_idle), $sformatf(
-                  "run cycles %0d, expected %0d", trace[first_idle].status.run_cycles, first_idle));
+      // counted from the served START, one cycle before cmd_start
+    expect_true(trace[first_idle].status.run_cycles == DATA_WIDTH'(first_idle + 1), $sformatf(
+                  "run cycles %0d, expected %0d", trace[first_idle].status.run_cycles,
+                  first_idle + 1));
       expect_true(
           trace[first_idle].status.pattern_index == PATTERN_COUNT_WIDTH'(windows), $sformatf(
           "pattern index %0d, expected %0d", trace[first_idle].status.pattern_index, windows));
@@ -876,23 +884,48 @@ module tb_sequencer;
     lbist_run("lbist_after_clock_restart", c, 1'b1);
   endtask
 
-  // the fault comes inside the window and the clock restarts soon after, so the run completes
-  task automatic lbist_stopped_clock_in_window(run_config c, domain_mask_t stopped);
+  // A clock that stops in a window faults inside it, and the fault ends the run once the other
+  // handshakes have closed: LBIST with a fail and compressed scan without a result. The clock
+  // restarts after the run, and test_active stays clear until the late handshake has closed.
+  task automatic stopped_clock_in_window(string name, run_config c, bit pin[$],
+                                         domain_mask_t stopped);
     schedule s = new();
-    bit      no_pins   [$];
-    test_name       = "lbist_stopped_clock_in_window";
+    bit      lbist = c.mode == MODE_LBIST;
+    int      fault_at = -1;
+    int      closed;
+    int      timeouts = 0;
+    test_name       = name;
     latency_low     = c.latency_low;
     latency_high    = c.latency_high;
     stopped_domains = stopped;
-    s.lbist(c);
+    if (lbist) s.lbist(c);
+    else s.compressed(c, pin, pin.size() - 2);
     restart_on_fault = 1'b1;
-    run(c.fields(), no_pins, STOP_NEVER, 0, c.expect_signature);
+    run(c.fields(), pin, STOP_NEVER, 0, c.expect_signature);
     restart_on_fault = 1'b0;
-    check_schedule(s, c, s.last_busy);
-    check_captures(s, c, c.patterns);
-    check_end(s.last_busy, 1'b1, 1'b1, c.patterns);
+
+    foreach (trace[n]) if (fault_at < 0 && trace[n].fault != '0) fault_at = n;
+    foreach (trace[n]) timeouts += trace[n].status.capture_timeout_set;
+    expect_true(fault_at > s.window_start[0] && fault_at <= s.window_end[0], $sformatf(
+                "fault in cycle %0d, outside the first window", fault_at));
+    expect_true(timeouts == 0, "capture timeout flagged for a domain fault");
+    check_schedule(s, c, fault_at);
+    check_no_request_after(fault_at);
+    closed = closing_cycle(fault_at);
+    expect_true(closed == fault_at + 1, $sformatf(
+                "run ended in cycle %0d, fault in cycle %0d", closed, fault_at));
+    check_quiet(fault_at + 1, closed);
     expect_true(count_fault_drops() == 1, "request not dropped once on done_fault");
-    expect_true(stopped_domains == '0, "clock not restarted");
+    check_end(closed, lbist, 1'b0, 0);
+    for (int n = fault_at + 1; n < trace.size(); n++)
+    if (trace[n-1].fault != '0)
+      expect_true(!trace[n].test_active, $sformatf(
+                  "cycle %0d test_active set while a domain is faulted", n));
+
+    restart_clocks();
+    @(negedge clk);
+    @(negedge clk);
+    expect_true(test_active, "test_active not restored after the late handshake closed");
     if (errors != 0) $display("  %s", c.describe());
     finish_test();
   endtask
@@ -1108,7 +1141,28 @@ module tb_sequencer;
     expect_true(!test_active && !cut_test_mode, "test_active or cut_test_mode not cleared");
     test_ack = '1;
     @(negedge clk);
+    expect_true(!test_active, "test_active set with test_mode clear");
+    cfg.test_mode = 1'b1;
+    @(negedge clk);
     expect_true(test_active, "test_active not restored");
+
+    // a cleared test_mode clears test_active before the acknowledges fall
+    cfg.test_mode = 1'b0;
+    #1;
+    expect_true(!test_active, "test_active still set after test_mode cleared");
+    @(negedge clk);
+    cfg.test_mode = 1'b1;
+    @(negedge clk);
+    expect_true(test_active, "test_active not restored");
+
+    // a faulted domain holds test_active clear
+    fault_forced = 4'b0100;
+    @(negedge clk);
+    expect_true(!test_active, "test_active set with a faulted domain");
+    fault_forced = '0;
+    @(negedge clk);
+    @(negedge clk);
+    expect_true(test_active, "test_active not restored after the fault cleared");
     finish_test();
   endtask
 
@@ -1218,7 +1272,16 @@ module tb_sequencer;
     c.patterns = 2;
     c.domains = 4'b0111;
     c.window = CLOCK_WATCHDOG_CYCLES + c.safe_window() + 16;
-    lbist_stopped_clock_in_window(c, 4'b0010);
+    pin.delete();
+    stopped_clock_in_window("lbist_stopped_clock_in_window", c, pin, 4'b0010);
+    lbist_run("lbist_after_domain_fault", c, 1'b1);
+
+    c.mode = MODE_COMPRESSED;
+    c.init_cycles = 3;
+    pin.delete();
+    add_load(pin, c.init_cycles + 4, 2 * c.settle + c.window + 2);
+    add_load(pin, 0, 4);
+    stopped_clock_in_window("compressed_stopped_clock_in_window", c, pin, 4'b0010);
 
     // compressed directed
     c = new();
