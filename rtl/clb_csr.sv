@@ -149,13 +149,13 @@ module clb_csr
   assign mode_change_open = mode_written_q || mode_open_q;
 
   // register views
-  logic [ DATA_WIDTH-1:0]                 ctrl_value;
-  logic [ DATA_WIDTH-1:0]                 irq_enable_value;
-  logic [ DATA_WIDTH-1:0]                 status_value;
-  logic [ DATA_WIDTH-1:0]                 chain_cfg_value;
-  logic [ DATA_WIDTH-1:0]                 capture_cfg_value;
-  logic [ DATA_WIDTH-1:0]                 pulse_cfg_value;
-  logic [ DATA_WIDTH-1:0]                 toggle_cfg_value;
+  logic [DATA_WIDTH-1:0] ctrl_value;
+  logic [DATA_WIDTH-1:0] irq_enable_value;
+  logic [DATA_WIDTH-1:0] status_value;
+  logic [DATA_WIDTH-1:0] chain_cfg_value;
+  logic [DATA_WIDTH-1:0] capture_cfg_value;
+  logic [DATA_WIDTH-1:0] pulse_cfg_value;
+  logic [DATA_WIDTH-1:0] toggle_cfg_value;
 
   always_comb begin
     ctrl_value = '0;
@@ -196,103 +196,87 @@ module clb_csr
     toggle_cfg_value[TOGGLE_CFG_SEED_LSB+:TOGGLE_WIDTH] = cfg.toggle_seed;
   end
 
-  // address decode and read
-  word_addr_t                        mask_offset;
-  logic                              in_mask;
-  logic       [MASK_INDEX_WIDTH-1:0] mask_index;
-  logic                              mapped;
-  logic                              read_only;
-  logic                              locked;
-  logic                              mode_gated;
-  logic       [      DATA_WIDTH-1:0] read_value;
+  // address decode
+  // Each master's address is decoded before the arbiter picks one, because the payload is
+  // stable long before its request is valid and only the pick is late in the cycle.
+  typedef struct packed {
+    logic                        mapped;
+    logic                        read_only;
+    logic                        locked;
+    logic                        ctrl;
+    logic                        command;
+    logic                        status;
+    logic                        irq_enable;
+    logic                        in_mask;
+    logic [MASK_INDEX_WIDTH-1:0] mask_index;
+  } target_t;
 
-  assign mask_offset = access.addr - ADDR_MASK_BASE;
-  assign in_mask = access.addr >= ADDR_MASK_BASE && mask_offset < word_addr_t'(MASK_WORDS);
-  assign mask_index = mask_offset[MASK_INDEX_WIDTH-1:0];
-
-  always_comb begin
-    mapped     = 1'b1;
-    read_only  = 1'b0;
-    locked     = 1'b0;
-    mode_gated = 1'b0;
-    read_value = '0;
-    case (access.addr)
-      ADDR_ID: begin
-        read_only  = 1'b1;
-        read_value = ID_VALUE;
-      end
-      ADDR_ID_CHAINS: begin
-        read_only  = 1'b1;
-        read_value = ID_CHAINS_VALUE;
-      end
-      ADDR_COMMAND:    read_value = '0;
+  function automatic target_t decode(word_addr_t addr);
+    target_t    target;
+    word_addr_t offset;
+    offset = addr - ADDR_MASK_BASE;
+    target = '0;
+    target.mapped = 1'b1;
+    target.mask_index = offset[MASK_INDEX_WIDTH-1:0];
+    case (addr)
+      ADDR_ID, ADDR_ID_CHAINS, ADDR_SIGNATURE_LO, ADDR_SIGNATURE_HI, ADDR_PATTERN_INDEX,
+          ADDR_RUN_CYCLES:
+      target.read_only = 1'b1;
+      ADDR_COMMAND: target.command = 1'b1;
       ADDR_CTRL: begin
-        locked     = 1'b1;
-        mode_gated = 1'b1;
-        read_value = ctrl_value;
+        target.locked = 1'b1;
+        target.ctrl   = 1'b1;
       end
-      ADDR_IRQ_ENABLE: read_value = irq_enable_value;
-      ADDR_STATUS:     read_value = status_value;
-      ADDR_CHAIN_CFG: begin
-        locked     = 1'b1;
-        read_value = chain_cfg_value;
-      end
-      ADDR_PATTERN_COUNT: begin
-        locked     = 1'b1;
-        read_value = DATA_WIDTH'(cfg.pattern_count);
-      end
-      ADDR_CAPTURE_CFG: begin
-        locked     = 1'b1;
-        read_value = capture_cfg_value;
-      end
-      ADDR_PULSE_CFG: begin
-        locked     = 1'b1;
-        read_value = pulse_cfg_value;
-      end
-      ADDR_TOGGLE_CFG: begin
-        locked     = 1'b1;
-        read_value = toggle_cfg_value;
-      end
-      ADDR_SEED_LO: begin
-        locked     = 1'b1;
-        read_value = cfg.seed[DATA_WIDTH-1:0];
-      end
-      ADDR_SEED_HI: begin
-        locked     = 1'b1;
-        read_value = cfg.seed[RING_WIDTH-1:DATA_WIDTH];
-      end
-      ADDR_EXPECT_LO: begin
-        locked     = 1'b1;
-        read_value = cfg.expect_signature[DATA_WIDTH-1:0];
-      end
-      ADDR_EXPECT_HI: begin
-        locked     = 1'b1;
-        read_value = cfg.expect_signature[RING_WIDTH-1:DATA_WIDTH];
-      end
-      ADDR_SIGNATURE_LO: begin
-        read_only  = 1'b1;
-        read_value = signature[DATA_WIDTH-1:0];
-      end
-      ADDR_SIGNATURE_HI: begin
-        read_only  = 1'b1;
-        read_value = signature[RING_WIDTH-1:DATA_WIDTH];
-      end
-      ADDR_PATTERN_INDEX: begin
-        read_only  = 1'b1;
-        read_value = start_q ? '0 : DATA_WIDTH'(seq_status.pattern_index);
-      end
-      ADDR_RUN_CYCLES: begin
-        read_only  = 1'b1;
-        read_value = start_q ? DATA_WIDTH'(1) : seq_status.run_cycles;
-      end
+      ADDR_IRQ_ENABLE: target.irq_enable = 1'b1;
+      ADDR_STATUS: target.status = 1'b1;
+      ADDR_CHAIN_CFG, ADDR_PATTERN_COUNT, ADDR_CAPTURE_CFG, ADDR_PULSE_CFG, ADDR_TOGGLE_CFG,
+          ADDR_SEED_LO, ADDR_SEED_HI, ADDR_EXPECT_LO, ADDR_EXPECT_HI:
+      target.locked = 1'b1;
       default: begin
-        if (in_mask) begin
-          locked     = 1'b1;
-          read_value = mask_words[mask_index];
+        if (addr >= ADDR_MASK_BASE && offset < word_addr_t'(MASK_WORDS)) begin
+          target.locked  = 1'b1;
+          target.in_mask = 1'b1;
         end else begin
-          mapped = 1'b0;
+          target.mapped = 1'b0;
         end
       end
+    endcase
+    return target;
+  endfunction
+
+  target_t tap_target;
+  target_t apb_target;
+  target_t target;
+
+  assign tap_target = decode(tap_access.addr);
+  assign apb_target = decode(apb_access.addr);
+  assign target     = tap_valid ? tap_target : apb_target;
+
+  // read
+  logic [DATA_WIDTH-1:0] read_value;
+
+  always_comb begin
+    read_value = '0;
+    case (access.addr)
+      ADDR_ID:            read_value = ID_VALUE;
+      ADDR_ID_CHAINS:     read_value = ID_CHAINS_VALUE;
+      ADDR_CTRL:          read_value = ctrl_value;
+      ADDR_IRQ_ENABLE:    read_value = irq_enable_value;
+      ADDR_STATUS:        read_value = status_value;
+      ADDR_CHAIN_CFG:     read_value = chain_cfg_value;
+      ADDR_PATTERN_COUNT: read_value = DATA_WIDTH'(cfg.pattern_count);
+      ADDR_CAPTURE_CFG:   read_value = capture_cfg_value;
+      ADDR_PULSE_CFG:     read_value = pulse_cfg_value;
+      ADDR_TOGGLE_CFG:    read_value = toggle_cfg_value;
+      ADDR_SEED_LO:       read_value = cfg.seed[DATA_WIDTH-1:0];
+      ADDR_SEED_HI:       read_value = cfg.seed[RING_WIDTH-1:DATA_WIDTH];
+      ADDR_EXPECT_LO:     read_value = cfg.expect_signature[DATA_WIDTH-1:0];
+      ADDR_EXPECT_HI:     read_value = cfg.expect_signature[RING_WIDTH-1:DATA_WIDTH];
+      ADDR_SIGNATURE_LO:  read_value = signature[DATA_WIDTH-1:0];
+      ADDR_SIGNATURE_HI:  read_value = signature[RING_WIDTH-1:DATA_WIDTH];
+      ADDR_PATTERN_INDEX: read_value = start_q ? '0 : DATA_WIDTH'(seq_status.pattern_index);
+      ADDR_RUN_CYCLES:    read_value = start_q ? DATA_WIDTH'(1) : seq_status.run_cycles;
+      default:            if (target.in_mask) read_value = mask_words[target.mask_index];
     endcase
   end
 
@@ -313,8 +297,8 @@ module clb_csr
 
   // write rules
   logic [DATA_WIDTH-1:0] byte_mask;
+  logic [DATA_WIDTH-1:0] write_data;
   logic [DATA_WIDTH-1:0] written;
-  logic                  command_write;
   logic                  start_bit;
   logic                  stop_bit;
   logic                  start_request;
@@ -322,6 +306,7 @@ module clb_csr
   logic                  mode_write;
   logic                  write_refused;
   logic                  write_enable;
+  logic                  mask_write;
   logic                  config_refused;
   logic [DATA_WIDTH-1:0] status_clear;
 
@@ -331,24 +316,24 @@ module clb_csr
     end
   end
 
-  assign written = (read_value & ~byte_mask) | (access.wdata & byte_mask);
-  assign command_write = access.write && access.addr == ADDR_COMMAND;
-  assign start_bit = access.wdata[COMMAND_START_BIT] && byte_mask[COMMAND_START_BIT];
-  assign stop_bit = access.wdata[COMMAND_STOP_BIT] && byte_mask[COMMAND_STOP_BIT];
-  assign start_request = command_write && start_bit && !stop_bit;
-  assign mode_write = mode_gated && access.wstrb[0];
+  assign write_data = access.wdata & byte_mask;
+  assign written = (read_value & ~byte_mask) | write_data;
+  assign start_bit = write_data[COMMAND_START_BIT];
+  assign stop_bit = write_data[COMMAND_STOP_BIT];
+  assign start_request = target.command && start_bit && !stop_bit;
+  assign mode_write = target.ctrl && access.wstrb[0];
   assign write_refused = access.write &&
-      (read_only || (locked && busy) || (mode_write && mode_change_open) ||
+      (target.read_only || (target.locked && busy) || (mode_write && mode_change_open) ||
        (start_request && (busy || !config_valid)));
-  assign write_enable = served && access.write && mapped && !write_refused;
-  assign config_refused = served && start_request && !busy && !config_valid;
-  assign start_accept = served && start_request && !busy && config_valid;
-  assign status_clear = write_enable && access.addr == ADDR_STATUS ?
-      access.wdata & byte_mask & STATUS_W1C_MASK : '0;
+  assign write_enable = served && access.write && target.mapped && !write_refused;
+  assign mask_write = served && access.write && target.in_mask && !busy;
+  assign config_refused = served && access.write && start_request && !busy && !config_valid;
+  assign start_accept = served && access.write && start_request && !busy && config_valid;
+  assign status_clear = write_enable && target.status ? write_data & STATUS_W1C_MASK : '0;
 
   assign response = '{
-          error: !mapped || write_refused,
-          rdata: access.write || !mapped ? '0 : read_value
+          error: !target.mapped || write_refused,
+          rdata: access.write || !target.mapped ? '0 : read_value
       };
 
   // commands
@@ -360,7 +345,7 @@ module clb_csr
       stop_q  <= 1'b0;
     end else begin
       start_q <= start_accept;
-      stop_q  <= served && command_write && stop_bit;
+      stop_q  <= served && access.write && target.command && stop_bit;
     end
   end
 
@@ -377,7 +362,7 @@ module clb_csr
       mode_open_q    <= 1'b0;
     end else begin
       mode_written_q <= write_enable && mode_write &&
-          (written[CTRL_TEST_MODE_BIT] != cfg.test_mode);
+          (access.wdata[CTRL_TEST_MODE_BIT] != cfg.test_mode);
       mode_open_q <= |mode_open;
     end
   end
@@ -418,11 +403,20 @@ module clb_csr
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mask_words <= '0;
-    end else if (write_enable && in_mask) begin
-      mask_words[mask_index] <= written;
+  // mask words take whole bytes, so no merge with the old value is needed
+  for (genvar w = 0; w < MASK_WORDS; w++) begin : g_mask_word
+    logic selected;
+
+    assign selected = mask_write && target.mask_index == MASK_INDEX_WIDTH'(w);
+
+    for (genvar b = 0; b < STRB_WIDTH; b++) begin : g_byte
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mask_words[w][8*b+:8] <= '0;
+        end else if (selected && access.wstrb[b]) begin
+          mask_words[w][8*b+:8] <= access.wdata[8*b+:8];
+        end
+      end
     end
   end
 
@@ -431,7 +425,7 @@ module clb_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_enable_done <= 1'b0;
-    end else if (write_enable && access.addr == ADDR_IRQ_ENABLE) begin
+    end else if (write_enable && target.irq_enable) begin
       irq_enable_done <= written[IRQ_ENABLE_DONE_BIT];
     end
   end
@@ -526,7 +520,8 @@ module clb_csr
   else $error("accepted start not passed on in the next cycle");
 
   a_start_needs_test_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> cfg.test_mode && test_active)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_accept |-> cfg.test_mode && test_active)
   else $error("start accepted outside test mode");
 
   a_mode_write_while_open :
