@@ -368,6 +368,7 @@ module tb_sequencer;
       .scan_out       (scan_out)
   );
 
+
   function automatic chain_mask_t random_chains();
     chain_mask_t value;
     for (int i = 0; i < NUM_CHAINS; i += 32) value[i+:32] = $urandom;
@@ -550,8 +551,8 @@ module tb_sequencer;
       observed.chain_out    = chain_out;
       observed.scan_out     = scan_out;
       trace.push_back(observed);
-      expect_true(!cut_scan_en || test_active, $sformatf("cycle %0d cut_scan_en without test_active",
-                                                         n));
+      expect_true(!cut_scan_en || test_active, $sformatf(
+                  "cycle %0d cut_scan_en without test_active", n));
 
       if (n > 0 && !status.busy) idle_cycles++;
       if (idle_cycles == 3) break;
@@ -648,9 +649,9 @@ module tb_sequencer;
                   "pass %b, expected %b", trace[last_busy].status.pass, pass));
     if (first_idle < trace.size()) begin
       // counted from the served START, one cycle before cmd_start
-    expect_true(trace[first_idle].status.run_cycles == DATA_WIDTH'(first_idle + 1), $sformatf(
-                  "run cycles %0d, expected %0d", trace[first_idle].status.run_cycles,
-                  first_idle + 1));
+      expect_true(
+          trace[first_idle].status.run_cycles == DATA_WIDTH'(first_idle + 1), $sformatf(
+          "run cycles %0d, expected %0d", trace[first_idle].status.run_cycles, first_idle + 1));
       expect_true(
           trace[first_idle].status.pattern_index == PATTERN_COUNT_WIDTH'(windows), $sformatf(
           "pattern index %0d, expected %0d", trace[first_idle].status.pattern_index, windows));
@@ -733,6 +734,367 @@ module tb_sequencer;
     checks = 0;
     slow_domains = '0;
     stuck_domains = '0;
+  endtask
+
+  // register file in front of a second sequencer, for the command and test-mode rules
+  logic                                 tap_req = 1'b0;
+  logic                                 apb_req = 1'b0;
+  access_req_t                          tap_payload = '0;
+  access_req_t                          apb_payload = '0;
+  logic                                 tap_ack;
+  logic                                 tap_armed;
+  access_rsp_t                          tap_rsp;
+  logic                                 apb_ack;
+  logic                                 apb_armed;
+  access_rsp_t                          apb_rsp;
+  config_t                              engine_cfg;
+  chain_mask_t                          engine_static_mask;
+  logic                                 engine_start;
+  logic                                 engine_stop;
+  sequencer_status_t                    engine_status;
+  logic                                 engine_test_active;
+  domain_mask_t                         engine_test_ack;
+  domain_mask_t                         engine_mode_open;
+  domain_mask_t                         engine_request;
+  logic                                 engine_irq;
+  logic                                 engine_safe;
+  logic                                 engine_done;
+  logic                                 engine_pass;
+  logic              [NUM_CHANNELS-1:0] engine_channel_data;
+  datapath_ctrl_t                       engine_ctrl;
+  logic                                 engine_scan_en;
+  logic                                 engine_cut_test_mode;
+  logic                                 engine_shift_en;
+
+  clb_csr #(
+      .NUM_CHAINS  (NUM_CHAINS),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_DOMAINS (NUM_DOMAINS),
+      .NUM_LANES   (8),
+      .NUM_IO      (16)
+  ) u_csr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tap_rst_n      (rst_n),
+      .tap_req        (tap_req),
+      .tap_payload    (tap_payload),
+      .tap_ack        (tap_ack),
+      .tap_armed      (tap_armed),
+      .tap_rsp        (tap_rsp),
+      .apb_rst_n      (rst_n),
+      .apb_req        (apb_req),
+      .apb_payload    (apb_payload),
+      .apb_ack        (apb_ack),
+      .apb_armed      (apb_armed),
+      .apb_rsp        (apb_rsp),
+      .cfg            (engine_cfg),
+      .static_mask    (engine_static_mask),
+      .cmd_start      (engine_start),
+      .cmd_stop       (engine_stop),
+      .seq_status     (engine_status),
+      .signature      ('0),
+      .test_active    (engine_test_active),
+      .clock_fault_set('0),
+      .mode_open      (engine_mode_open),
+      .irq_status     (engine_irq),
+      .lbist_safe     (engine_safe),
+      .bist_done      (engine_done),
+      .bist_pass      (engine_pass)
+  );
+
+  clb_sequencer #(
+      .NUM_CHAINS  (NUM_CHAINS),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_DOMAINS (NUM_DOMAINS)
+  ) u_engine_sequencer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (engine_cfg),
+      .cmd_start    (engine_start),
+      .cmd_stop     (engine_stop),
+      .scan_en      (1'b0),
+      .scan_in      ('0),
+      .channel_data (engine_channel_data),
+      .dp_ctrl      (engine_ctrl),
+      .signature    ('0),
+      .status       (engine_status),
+      .test_active  (engine_test_active),
+      .cut_scan_en  (engine_scan_en),
+      .cut_test_mode(engine_cut_test_mode),
+      .shift_en     (engine_shift_en),
+      .capture_req  (engine_request),
+      .capture_done ('0),
+      .fast_idle    ('1),
+      .test_ack     (engine_test_ack),
+      .done_fault   ('0)
+  );
+
+  // test-mode handshake of each domain, with its own delay
+  domain_mask_t acknowledged_mode = '0;
+  int unsigned  mode_delay             [NUM_DOMAINS];
+  int unsigned  mode_wait              [NUM_DOMAINS];
+
+  initial foreach (mode_delay[d]) mode_delay[d] = 3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acknowledged_mode <= '0;
+      foreach (mode_wait[d]) mode_wait[d] <= 0;
+    end else begin
+      foreach (mode_wait[d]) begin
+        if (engine_cfg.test_mode == acknowledged_mode[d]) begin
+          mode_wait[d] <= 0;
+        end else if (mode_wait[d] + 1 >= mode_delay[d]) begin
+          acknowledged_mode[d] <= engine_cfg.test_mode;
+          mode_wait[d]         <= 0;
+        end else begin
+          mode_wait[d] <= mode_wait[d] + 1;
+        end
+      end
+    end
+  end
+
+  assign engine_mode_open = {NUM_DOMAINS{engine_cfg.test_mode}} ^ acknowledged_mode;
+  assign engine_test_ack  = {NUM_DOMAINS{engine_cfg.test_mode}} & acknowledged_mode;
+
+  // command monitor
+  // The acknowledge rises at the edge that ends the serving cycle, so an accepted START must
+  // reach the sequencer in the first cycle in which the acknowledge reads high.
+  int unsigned start_pulses = 0;
+  int unsigned stop_pulses = 0;
+  bit          tap_ack_seen = 1'b0;
+  bit          apb_ack_seen = 1'b0;
+  logic        tap_first_cycle_start;
+  logic        apb_first_cycle_start;
+  logic        tap_first_cycle_active;
+  logic        apb_first_cycle_active;
+
+  always @(posedge clk) begin
+    start_pulses += engine_start;
+    stop_pulses += engine_stop;
+    if (tap_ack && !tap_ack_seen) begin
+      tap_first_cycle_start  = engine_start;
+      tap_first_cycle_active = engine_test_active;
+    end
+    if (apb_ack && !apb_ack_seen) begin
+      apb_first_cycle_start  = engine_start;
+      apb_first_cycle_active = engine_test_active;
+    end
+    tap_ack_seen = tap_ack;
+    apb_ack_seen = apb_ack;
+    if (engine_scan_en && !engine_test_active) begin
+      errors++;
+      $display("ERROR %s: cut_scan_en without test_active", test_name);
+    end
+  end
+
+  task automatic reg_access(bit from_tap, bit write, word_addr_t addr, logic [DATA_WIDTH-1:0] data,
+                            output access_rsp_t rsp);
+    access_req_t payload;
+    payload = '{write: write, addr: addr, wdata: data, wstrb: '1};
+    if (from_tap) begin
+      tap_payload = payload;
+      tap_req     = 1'b1;
+      while (!tap_ack) @(negedge clk);
+      rsp     = tap_rsp;
+      tap_req = 1'b0;
+      while (tap_ack) @(negedge clk);
+    end else begin
+      apb_payload = payload;
+      apb_req     = 1'b1;
+      while (!apb_ack) @(negedge clk);
+      rsp     = apb_rsp;
+      apb_req = 1'b0;
+      while (apb_ack) @(negedge clk);
+    end
+  endtask
+
+  task automatic reg_write(bit from_tap, word_addr_t addr, logic [DATA_WIDTH-1:0] data,
+                           bit want_error = 1'b0);
+    access_rsp_t rsp;
+    reg_access(from_tap, 1'b1, addr, data, rsp);
+    expect_true(rsp.error == want_error, $sformatf(
+                "write %h to %h from %s, error %b", data, addr, from_tap ? "tap" : "apb", rsp.error
+                ));
+  endtask
+
+  task automatic reg_read(bit from_tap, word_addr_t addr, output logic [DATA_WIDTH-1:0] data);
+    access_rsp_t rsp;
+    reg_access(from_tap, 1'b0, addr, '0, rsp);
+    expect_true(!rsp.error, $sformatf("read of %h ends with an error", addr));
+    data = rsp.rdata;
+  endtask
+
+  // two writes presented to the engine in one cycle, or the second one cycle later
+  task automatic write_pair(word_addr_t tap_addr, logic [DATA_WIDTH-1:0] tap_data, bit tap_error,
+                            word_addr_t apb_addr, logic [DATA_WIDTH-1:0] apb_data, bit apb_error,
+                            int apb_lag);
+    fork
+      reg_write(1'b1, tap_addr, tap_data, tap_error);
+      begin
+        repeat (apb_lag) @(negedge clk);
+        reg_write(1'b0, apb_addr, apb_data, apb_error);
+      end
+    join
+  endtask
+
+  localparam logic [DATA_WIDTH-1:0] START = DATA_WIDTH'(1) << COMMAND_START_BIT;
+  localparam logic [DATA_WIDTH-1:0] STOP = DATA_WIDTH'(1) << COMMAND_STOP_BIT;
+  localparam logic [DATA_WIDTH-1:0] TEST_MODE_ON = DATA_WIDTH'(1) << CTRL_TEST_MODE_BIT;
+
+  function automatic bit status_bit(logic [DATA_WIDTH-1:0] status, int unsigned index);
+    return status[index];
+  endfunction
+
+  task automatic wait_status(int unsigned index, bit level, int unsigned limit);
+    logic [DATA_WIDTH-1:0] value;
+    int unsigned tries = 0;
+    do begin
+      reg_read(1'b1, ADDR_STATUS, value);
+      tries++;
+    end while (status_bit(
+        value, index
+    ) != level && tries < limit);
+    expect_true(status_bit(value, index) == level, $sformatf(
+                "status bit %0d not %b after %0d reads", index, level, tries));
+  endtask
+
+  task automatic engine_configure(int unsigned length, int unsigned settle, int unsigned patterns);
+    reg_write(1'b1, ADDR_CHAIN_CFG,
+              DATA_WIDTH'(length) << CHAIN_CFG_LENGTH_LSB |
+              DATA_WIDTH'(settle) << CHAIN_CFG_SE_SETTLE_LSB);
+    reg_write(1'b1, ADDR_PATTERN_COUNT, DATA_WIDTH'(patterns));
+    reg_write(1'b1, ADDR_CAPTURE_CFG, '0);
+    reg_write(1'b1, ADDR_SEED_LO, 32'h1);
+  endtask
+
+  task automatic engine_enter_test_mode();
+    reg_write(1'b1, ADDR_CTRL, TEST_MODE_ON);
+    wait_status(STATUS_TEST_ACTIVE_BIT, 1'b1, 20);
+  endtask
+
+  task automatic engine_idle();
+    wait_status(STATUS_BUSY_BIT, 1'b0, 200);
+    reg_write(1'b1, ADDR_STATUS, '1);
+  endtask
+
+  // START reaches the sequencer in the cycle after it is served, and the run length counts
+  // from the served cycle
+  task automatic command_registered_start();
+    logic        [DATA_WIDTH-1:0] value;
+    int unsigned                  length = 4;
+    int unsigned                  settle = 1;
+    int unsigned                  patterns = 2;
+    test_name = "command_registered_start";
+    engine_configure(length, settle, patterns);
+    engine_enter_test_mode();
+    start_pulses = 0;
+    reg_write(1'b0, ADDR_COMMAND, START);
+    expect_true(apb_first_cycle_start === 1'b1,
+                "START not passed on in the cycle after it was served");
+    wait_status(STATUS_DONE_BIT, 1'b1, 200);
+    reg_read(1'b0, ADDR_RUN_CYCLES, value);
+    expect_true(value == DATA_WIDTH'(6 + settle + patterns * (length + 2 * settle) + length),
+                $sformatf("run cycles %0d", value));
+    expect_true(start_pulses == 1, $sformatf("%0d start pulses", start_pulses));
+    engine_idle();
+    finish_test();
+  endtask
+
+  // a second START served in the cycle after an accepted START is refused as busy
+  task automatic command_start_busy_gap();
+    logic [DATA_WIDTH-1:0] value;
+    test_name    = "command_start_busy_gap";
+    start_pulses = 0;
+    write_pair(ADDR_COMMAND, START, 1'b0, ADDR_COMMAND, START, 1'b1, 0);
+    expect_true(tap_first_cycle_start === 1'b1, "TAP START not passed on in the next cycle");
+    reg_read(1'b1, ADDR_STATUS, value);
+    expect_true(!value[STATUS_CONFIG_ERROR_BIT], "busy START set CONFIG_ERROR");
+    expect_true(start_pulses == 1, $sformatf("%0d start pulses", start_pulses));
+    wait_status(STATUS_DONE_BIT, 1'b1, 200);
+    engine_idle();
+    finish_test();
+  endtask
+
+  // a STOP served in the cycle after START ends that run without a result
+  task automatic command_stop_after_start();
+    logic [DATA_WIDTH-1:0] value;
+    test_name    = "command_stop_after_start";
+    start_pulses = 0;
+    stop_pulses  = 0;
+    write_pair(ADDR_COMMAND, START, 1'b0, ADDR_COMMAND, STOP, 1'b0, 0);
+    reg_read(1'b1, ADDR_STATUS, value);
+    expect_true(!value[STATUS_BUSY_BIT] && !value[STATUS_DONE_BIT], $sformatf(
+                "status %h after START and STOP", value));
+    reg_read(1'b1, ADDR_RUN_CYCLES, value);
+    expect_true(value == DATA_WIDTH'(3), $sformatf("run cycles %0d after START and STOP", value));
+    expect_true(start_pulses == 1 && stop_pulses == 1, $sformatf(
+                "%0d start and %0d stop pulses", start_pulses, stop_pulses));
+    engine_idle();
+    finish_test();
+  endtask
+
+  // TEST_MODE = 0 and START from the two masters, in the same and the next cycle, both orders
+  task automatic command_test_mode_race(int lag);
+    logic [DATA_WIDTH-1:0] value;
+    test_name = $sformatf("command_test_mode_race_%0d", lag);
+
+    // CTRL first: START is refused with CONFIG_ERROR
+    start_pulses = 0;
+    write_pair(ADDR_CTRL, '0, 1'b0, ADDR_COMMAND, START, 1'b1, lag);
+    expect_true(tap_first_cycle_active === 1'b0,
+                "test_active set in the cycle after TEST_MODE = 0");
+    reg_read(1'b1, ADDR_STATUS, value);
+    expect_true(value[STATUS_CONFIG_ERROR_BIT] && !value[STATUS_BUSY_BIT], $sformatf(
+                "status %h after START without TEST_MODE", value));
+    expect_true(start_pulses == 0, "START accepted without TEST_MODE");
+    reg_write(1'b1, ADDR_STATUS, '1);
+    wait_status(STATUS_TEST_ACTIVE_BIT, 1'b0, 20);
+    repeat (10) @(negedge clk);
+    engine_enter_test_mode();
+
+    // START first: the CTRL write is refused while busy
+    start_pulses = 0;
+    write_pair(ADDR_COMMAND, START, 1'b0, ADDR_CTRL, '0, 1'b1, lag);
+    reg_read(1'b1, ADDR_CTRL, value);
+    expect_true(value[CTRL_TEST_MODE_BIT], "TEST_MODE cleared during a run");
+    expect_true(start_pulses == 1, "START not accepted");
+    wait_status(STATUS_DONE_BIT, 1'b1, 200);
+    engine_idle();
+    finish_test();
+  endtask
+
+  // a TEST_MODE write is refused while the previous change is open in a slow domain
+  task automatic command_mode_change_open();
+    logic [DATA_WIDTH-1:0] value;
+    test_name = "command_mode_change_open";
+    reg_write(1'b1, ADDR_CTRL, '0);
+    wait_status(STATUS_TEST_ACTIVE_BIT, 1'b0, 20);
+    repeat (10) @(negedge clk);
+    mode_delay[2] = 40;
+
+    // 1, 0, 1 with the middle write refused
+    reg_write(1'b1, ADDR_CTRL, TEST_MODE_ON);
+    reg_write(1'b0, ADDR_CTRL, '0, 1'b1);
+    reg_read(1'b1, ADDR_CTRL, value);
+    expect_true(value[CTRL_TEST_MODE_BIT], "refused write changed TEST_MODE");
+    reg_write(1'b1, ADDR_COMMAND, START, 1'b1);
+    reg_read(1'b1, ADDR_STATUS, value);
+    expect_true(value[STATUS_CONFIG_ERROR_BIT],
+                "START before TEST_ACTIVE did not set CONFIG_ERROR");
+    reg_write(1'b1, ADDR_STATUS, '1);
+    wait_status(STATUS_TEST_ACTIVE_BIT, 1'b1, 40);
+    reg_write(1'b1, ADDR_CTRL, TEST_MODE_ON);
+
+    // leaving test mode is open in the same way
+    reg_write(1'b1, ADDR_CTRL, '0);
+    reg_write(1'b0, ADDR_CTRL, TEST_MODE_ON, 1'b1);
+    for (int n = 0; n < 60 && engine_mode_open != '0; n++) @(negedge clk);
+    @(negedge clk);
+    reg_write(1'b0, ADDR_CTRL, TEST_MODE_ON);
+    mode_delay[2] = 3;
+    wait_status(STATUS_TEST_ACTIVE_BIT, 1'b1, 60);
+    finish_test();
   endtask
 
   // tests
@@ -918,9 +1280,9 @@ module tb_sequencer;
     expect_true(count_fault_drops() == 1, "request not dropped once on done_fault");
     check_end(closed, lbist, 1'b0, 0);
     for (int n = fault_at + 1; n < trace.size(); n++)
-    if (trace[n-1].fault != '0)
-      expect_true(!trace[n].test_active, $sformatf(
-                  "cycle %0d test_active set while a domain is faulted", n));
+      if (trace[n-1].fault != '0)
+        expect_true(!trace[n].test_active, $sformatf(
+                    "cycle %0d test_active set while a domain is faulted", n));
 
     restart_clocks();
     @(negedge clk);
@@ -1382,6 +1744,14 @@ module tb_sequencer;
     compressed_reset_in_load(c);
 
     for (int i = 0; i < 16; i++) compressed_random(i);
+
+    // register file and sequencer
+    command_registered_start();
+    command_start_busy_gap();
+    command_stop_after_start();
+    command_test_mode_race(0);
+    command_test_mode_race(1);
+    command_mode_change_open();
 
     $display("sequencer: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "TEST FAILED sequencer");
