@@ -1,6 +1,8 @@
 module clb_clock_controller
   import clb_pkg::*;
-(
+#(
+    parameter int unsigned WATCHDOG_CYCLES = CLOCK_WATCHDOG_CYCLES
+) (
     input  logic                         bist_clk,
     // the assertions' disable counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
@@ -14,14 +16,17 @@ module clb_clock_controller
     input  logic                         capture_req,
     input  logic [PULSE_FIELD_WIDTH-1:0] pulse_count,
     output logic                         test_ack,
+    output logic                         mode_open,
     output logic                         capture_done,
     output logic                         fast_idle,
     output logic                         fault_set,
     output logic                         done_fault
 );
 
-  localparam int unsigned WATCHDOG_WIDTH = $clog2(CLOCK_WATCHDOG_CYCLES);
-  localparam logic [WATCHDOG_WIDTH-1:0] WATCHDOG_LAST = WATCHDOG_WIDTH'(CLOCK_WATCHDOG_CYCLES - 1);
+  // A watchdog counts from the cycle after its edge, so it expires on count WATCHDOG_CYCLES - 2
+  // in the last cycle of the limit.
+  localparam int unsigned WATCHDOG_WIDTH = $clog2(WATCHDOG_CYCLES);
+  localparam logic [WATCHDOG_WIDTH-1:0] WATCHDOG_LAST = WATCHDOG_WIDTH'(WATCHDOG_CYCLES - 2);
 
   typedef enum logic [2:0] {
     FAST_FUNCTIONAL = 3'd0,
@@ -33,6 +38,7 @@ module clb_clock_controller
 
   // slow side levels
   logic                                mode_request_q;
+  logic                                mode_left;
   logic                                test_ack_q;
   logic                                slow_open_q;
   logic                                slow_idle_q;
@@ -96,12 +102,14 @@ module clb_clock_controller
       FAST_FUNCTIONAL: begin
         if (mode_request_sync) fast_state_next = FAST_STOPPING;
       end
+      // A request still seen from the previous test mode is never served, so test mode is
+      // acknowledged only once the request reads low.
       FAST_STOPPING: begin
-        fast_state_next = FAST_TEST;
+        if (!capture_sync) fast_state_next = FAST_TEST;
       end
       FAST_TEST: begin
-        if (!mode_request_sync && slow_idle_sync) begin
-          fast_state_next = FAST_FUNCTIONAL;
+        if (!mode_request_sync) begin
+          if (slow_idle_sync) fast_state_next = FAST_FUNCTIONAL;
         end else if (capture_sync) begin
           fast_state_next  = FAST_PULSE;
           // quasi-static, written only while no run is busy, so read without a synchronizer
@@ -147,6 +155,8 @@ module clb_clock_controller
     else if (mode_request_q == ack_sync) mode_request_q <= test_mode;
   end
 
+  assign mode_left = !mode_request_q && !ack_sync;
+
   // slow gate
   assign capture_closed = !capture_launch_q && !done_fault_q;
 
@@ -164,60 +174,87 @@ module clb_clock_controller
 
   assign slow_gate_enable = shift_en && slow_open_q;
 
-  // capture request
+  // capture launch
   // The launch is held until done has been seen, so a request that the engine withdraws early
-  // still completes on the fast side before the slow gate may open again.
+  // still completes on the fast side before the slow gate may open again. Only a fast side
+  // back in functional mode drops it unserved.
   always_ff @(posedge bist_clk or negedge engine_rst_n) begin
     if (!engine_rst_n) capture_launch_q <= 1'b0;
+    else if (mode_left) capture_launch_q <= 1'b0;
     else if (capture_launch_q) capture_launch_q <= capture_req || !done_sync;
-    else capture_launch_q <= capture_req && !done_sync;
+    else capture_launch_q <= capture_req && !done_sync && test_ack_q;
   end
 
-  // watchdog
+  // test mode watchdog
+  logic                      test_mode_q;
   logic                      mode_pending;
-  logic                      rise_pending;
-  logic                      done_pending;
-  logic                      capture_pending;
-  logic                      watch_pending;
-  logic                      watchdog_expired;
-  logic [WATCHDOG_WIDTH-1:0] watchdog_count_q;
-  logic                      fault_reported_q;
-  logic                      fault_set_q;
-  logic                      capture_req_q;
-  logic                      request_edge;
+  logic                      mode_restart;
+  logic                      mode_expired;
+  logic                      mode_fault_q;
+  logic [WATCHDOG_WIDTH-1:0] mode_count_q;
 
-  assign mode_pending     = (mode_request_q != test_mode) || (ack_sync != mode_request_q);
-  assign rise_pending     = capture_req && !done_sync && !done_fault_q;
-  assign done_pending     = !capture_req && (capture_launch_q || done_sync) && !done_fault_q;
-  assign capture_pending  = rise_pending || done_pending;
-  assign watch_pending    = mode_pending || capture_pending;
-
-  // the rise and the fall of done are each timed from their own request edge
-  assign request_edge     = capture_req != capture_req_q;
-  assign watchdog_expired = watch_pending && !request_edge && (watchdog_count_q == WATCHDOG_LAST);
+  assign mode_pending = (mode_request_q != test_mode) || (ack_sync != mode_request_q);
+  assign mode_restart = !mode_pending || (test_mode != test_mode_q);
+  assign mode_expired = !mode_restart && !mode_fault_q && (mode_count_q == WATCHDOG_LAST);
 
   always_ff @(posedge bist_clk or negedge engine_rst_n) begin
     if (!engine_rst_n) begin
-      capture_req_q    <= 1'b0;
-      watchdog_count_q <= '0;
-      fault_reported_q <= 1'b0;
-      fault_set_q      <= 1'b0;
-      done_fault_q     <= 1'b0;
+      test_mode_q  <= 1'b0;
+      mode_count_q <= '0;
+      mode_fault_q <= 1'b0;
     end else begin
-      capture_req_q <= capture_req;
-      if (!watch_pending || request_edge) watchdog_count_q <= '0;
-      else if (!watchdog_expired) watchdog_count_q <= watchdog_count_q + 1'b1;
-      fault_reported_q <= watch_pending && (fault_reported_q || watchdog_expired);
-      fault_set_q      <= watchdog_expired && !fault_reported_q;
-      // A fast side that stopped before answering still shows its old idle level, so the
-      // fault also waits for the launch, which is held until done has been seen.
-      if (!capture_launch_q && !done_sync && fast_idle_sync) done_fault_q <= 1'b0;
-      else if (watchdog_expired && capture_pending) done_fault_q <= 1'b1;
+      test_mode_q <= test_mode;
+      if (mode_restart) mode_count_q <= '0;
+      else if (mode_count_q != WATCHDOG_LAST) mode_count_q <= mode_count_q + 1'b1;
+      if (mode_restart) mode_fault_q <= 1'b0;
+      else if (mode_expired) mode_fault_q <= 1'b1;
     end
   end
 
+  // capture watchdog
+  // The rise and the fall of done are each timed from their own request edge.
+  logic                      capture_req_q;
+  logic                      capture_pending;
+  logic                      capture_restart;
+  logic                      capture_expired;
+  logic                      fault_cleared;
+  logic [WATCHDOG_WIDTH-1:0] capture_count_q;
+
+  assign capture_pending = !done_fault_q &&
+      (capture_req ? !done_sync : capture_launch_q || done_sync);
+  assign capture_restart = !capture_pending || (capture_req != capture_req_q);
+  assign capture_expired = !capture_restart && (capture_count_q == WATCHDOG_LAST);
+
+  // A fast side that stopped before answering still shows its old idle level, so the fault also
+  // waits for the launch, which is held until done has been seen.
+  assign fault_cleared = (!capture_launch_q && !done_sync && fast_idle_sync) ||
+      (!test_mode && mode_left);
+
+  always_ff @(posedge bist_clk or negedge engine_rst_n) begin
+    if (!engine_rst_n) begin
+      capture_req_q   <= 1'b0;
+      capture_count_q <= '0;
+      done_fault_q    <= 1'b0;
+    end else begin
+      capture_req_q <= capture_req;
+      if (capture_restart) capture_count_q <= '0;
+      else if (capture_count_q != WATCHDOG_LAST) capture_count_q <= capture_count_q + 1'b1;
+      if (capture_expired) done_fault_q <= 1'b1;
+      else if (fault_cleared) done_fault_q <= 1'b0;
+    end
+  end
+
+  // fault report
+  logic fault_set_q;
+
+  always_ff @(posedge bist_clk or negedge engine_rst_n) begin
+    if (!engine_rst_n) fault_set_q <= 1'b0;
+    else fault_set_q <= mode_expired || capture_expired;
+  end
+
   // outputs
-  assign test_ack     = test_mode && test_ack_q;
+  assign test_ack     = test_mode && test_ack_q && !done_fault_q;
+  assign mode_open    = mode_pending && (!mode_fault_q || test_mode != test_mode_q);
   assign capture_done = done_sync;
   assign fast_idle    = fast_idle_sync;
   assign fault_set    = fault_set_q;
@@ -303,6 +340,18 @@ module clb_clock_controller
       !capture_sync
   ));
 
+  // a launch is served at most once and only while the slow side still holds it
+  pulse_on_launch :
+  assert property (@(posedge func_clk) disable iff (!fast_rst_n || !engine_rst_n)
+      capture_start |-> capture_launch_q);
+
+  ack_without_request :
+  assert property (@(posedge func_clk) disable iff (!fast_rst_n) $rose(
+      fast_ack_q
+  ) |-> $past(
+      !capture_sync
+  ));
+
   request_four_phase :
   assert property (@(posedge bist_clk) disable iff (!engine_rst_n) mode_request_q != $past(
       mode_request_q
@@ -325,16 +374,31 @@ module clb_clock_controller
   request_without_shift :
   assert property (@(posedge bist_clk) disable iff (!engine_rst_n) capture_req |-> !shift_en);
 
+  launch_held_until_done :
+  assert property (@(posedge bist_clk) disable iff (!engine_rst_n)
+      capture_launch_q && !done_sync && !mode_left |=> capture_launch_q);
+
+  launch_dropped_when_left :
+  assert property (@(posedge bist_clk) disable iff (!engine_rst_n) mode_left |=> !capture_launch_q);
+
   // slow gate
   slow_open_on_shift :
   assert property (@(posedge bist_clk) disable iff (!engine_rst_n)
       slow_gate_enable |-> shift_en && test_ack_q && !capture_launch_q && !done_fault_q);
 
+  fault_holds_ack :
+  assert property (@(posedge bist_clk) disable iff (!engine_rst_n) done_fault_q |-> !test_ack);
+
   fault_single_pulse :
   assert property (@(posedge bist_clk) disable iff (!engine_rst_n) fault_set_q |=> !fault_set_q);
 
+  mode_open_on_change :
+  assert property (@(posedge bist_clk) disable iff (!engine_rst_n) test_mode != $past(
+      test_mode
+  ) && test_mode != ack_sync |-> mode_open);
+
   // request without done
-  localparam int unsigned REQUEST_LIMIT = CLOCK_WATCHDOG_CYCLES + 4;
+  localparam int unsigned REQUEST_LIMIT = WATCHDOG_CYCLES + 4;
   localparam int unsigned REQUEST_AGE_WIDTH = $clog2(REQUEST_LIMIT + 2);
 
   logic [REQUEST_AGE_WIDTH-1:0] request_age_q;

@@ -180,6 +180,7 @@ module clb_top
   logic            [RING_WIDTH-1:0] signature;
   logic                            test_active;
   logic           [NUM_DOMAINS-1:0] clock_fault_set;
+  logic           [NUM_DOMAINS-1:0] mode_open;
 
   clb_csr #(
       .NUM_CHAINS  (NUM_CHAINS),
@@ -341,6 +342,7 @@ module clb_top
         .capture_req (capture_req[d]),
         .pulse_count (cfg.pulses[d]),
         .test_ack    (test_ack[d]),
+        .mode_open   (mode_open[d]),
         .capture_done(capture_done[d]),
         .fast_idle   (fast_idle[d]),
         .fault_set   (clock_fault_set[d]),

@@ -82,6 +82,7 @@ module tb_clock_controller;
   logic                              capture_req;
   logic      [PULSE_FIELD_WIDTH-1:0] pulse_count;
   logic                              test_ack;
+  logic                              mode_open;
   logic                              capture_done;
   logic                              fast_idle;
   logic                              fault_set;
@@ -104,6 +105,7 @@ module tb_clock_controller;
       .capture_req (capture_req),
       .pulse_count (pulse_count),
       .test_ack    (test_ack),
+      .mode_open   (mode_open),
       .capture_done(capture_done),
       .fast_idle   (fast_idle),
       .fault_set   (fault_set),
