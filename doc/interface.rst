@@ -1080,27 +1080,133 @@ Clock controllers
 -----------------
 
 Each ``dom_clk[d]`` is ``func_clk[d]`` through a fast gate ORed with
-``bist_clk`` through a slow gate. After reset the fast gate is open and the slow
-gate shut, so ``dom_clk`` follows ``func_clk``, and an engine reset in that
-state neither adds, drops nor shortens a pulse.
+``bist_clk`` through a slow gate. Both are latch-based clock gates, so an
+enable change takes effect at the next rising edge of the gate's own clock and
+never shortens a pulse. After reset the fast gate is open and the slow gate
+shut, so ``dom_clk`` follows ``func_clk``, and an engine reset in that state
+neither adds, drops nor shortens a pulse. The fast gate and the slow gate are
+never enabled at the same time, so no edge of ``dom_clk`` comes from both
+clocks.
+
+Test mode
+~~~~~~~~~
 
 Setting CTRL.TEST_MODE makes each domain's fast side shut its gate and
-acknowledge. STATUS.TEST_ACTIVE is set when every domain has acknowledged with
-its gate shut. Clearing TEST_MODE reverses this, the slow gate being shut
-before the fast gate opens. If a domain has not acknowledged a change of
-TEST_MODE within 1024 ``bist_clk`` cycles, CLOCK_ERROR and that domain's
-DOMAIN_FAULT bit are set. A domain's slow gate opens only on shift cycles and
-only while its fast side reports idle with its gate shut.
+acknowledge. A fast side acknowledges test mode only while it sees no capture
+request, so a request left over from an earlier test mode is never served.
+Clearing TEST_MODE reverses the sequence: the slow gate is shut first, and the
+fast gate opens only after the fast side has seen it shut. A domain passes a
+new value of TEST_MODE to its fast side only after the fast side has
+acknowledged the previous one.
 
-For a capture the engine raises the domain's request level with the slow gate
-shut and only when the domain's done is low. The fast side opens its gate for
-exactly PULSES[d] + 1 ``func_clk`` cycles, raises done, and drops done after the
-request falls. A done that has not risen within 1024 cycles of the request
-rising, or has not fallen within 1024 cycles of the request falling, sets
-CLOCK_ERROR and the domain's DOMAIN_FAULT bit. The engine then drops the
-request, counts the handshake as closed, and keeps that domain's slow gate shut
-until its fast side reports idle again, so a stopped ``func_clk`` can never
-hold BUSY. STATUS.TEST_ACTIVE clears in the cycle after TEST_MODE is cleared.
+The slow gate passes ``bist_clk`` in shift cycles only, and only while the
+domain has acknowledged test mode, its fast side reports idle with its gate
+shut, no capture is open and the domain holds no capture fault.
+
+Capture
+~~~~~~~
+
+For a capture the engine raises the domain's request with the slow gate shut
+and only when the domain's done is low. The fast side opens its gate for
+exactly PULSES[d] + 1 ``func_clk`` cycles, raises done, and drops done after
+the request falls. Once a request has been passed to the fast side, the
+controller holds it there until done has been seen, even if the engine drops
+its request earlier, and keeps the slow gate shut meanwhile. A late capture is
+therefore completed on the fast gate alone and never overlaps shift clocks.
+The held request is dropped unserved only when the fast side has acknowledged
+functional mode after TEST_MODE was cleared.
+
+Watchdogs
+~~~~~~~~~
+
+Each domain has two watchdogs of 1024 ``bist_clk`` cycles, one for the
+test-mode handshake and one for the capture handshake, so one handshake can
+never be reported early because of the other. Each starts in the cycle t given
+below and reports the domain if its handshake is still open in cycle
+t + 1023. CLOCK_ERROR and the domain's DOMAIN_FAULT bit then read 1 from cycle
+t + 1025. A handshake reported once is not reported again until a new edge
+restarts its watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Watchdog
+     - Cycle t
+     - Open until
+   * - test mode
+     - the first cycle with the new value of TEST_MODE
+     - the domain has acknowledged that value
+   * - capture, rise
+     - the first cycle with the request high
+     - done has been seen high
+   * - capture, fall
+     - the first cycle with the request low
+     - done has been seen low
+
+A test-mode report closes the mode change for the CTRL write rules, but the
+domain keeps its acknowledge, and so TEST_ACTIVE, clear. If its ``func_clk``
+resumes, the domain completes the change late. A further change of TEST_MODE
+restarts the watchdog and is reported again if the domain is still stuck.
+
+A capture report sets the domain's capture fault. The engine then drops the
+request and counts the handshake as closed, so a stopped ``func_clk`` never
+holds BUSY. While the fault is held the domain keeps its slow gate shut and its
+acknowledge clear, so TEST_ACTIVE reads 0 and START is refused. The fault is
+released when either of these happens:
+
+* the fast side answers the held request, which means that done rises and
+  falls and the fast side reports idle again,
+* TEST_MODE is cleared and the domain acknowledges functional mode, which
+  drops the held request unserved.
+
+After the second, entering test mode again gives no ``dom_clk`` pulse until
+the engine raises a new request.
+
+Outcomes
+~~~~~~~~
+
+The table gives the outcome at the domain clock for the cases in which a
+``func_clk`` stops or a handshake is left open. P is PULSES[d] + 1. The end of
+the run itself is given in `STOP and the end of a run`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``func_clk[d]`` stops after the request was raised and resumes before
+       the capture watchdog expires
+     - The capture completes late with exactly P pulses. No fault is reported.
+       In LBIST the run may end with CAPTURE_TIMEOUT, and BUSY stays set until
+       the handshake has closed.
+   * - ``func_clk[d]`` stops after the request was raised and resumes after
+       the capture watchdog expired, in test mode (for example while a retried
+       START is refused)
+     - The domain is reported. START is refused with CONFIG_ERROR while the
+       fault is held. When ``func_clk[d]`` resumes, the fast side delivers the
+       pulses of the held request that it has not yet delivered on its own
+       gate, so that the capture has P pulses in all, with the slow gate shut.
+       The fault is then released and TEST_ACTIVE returns.
+   * - As above in compressed scan, with a later domain enabled
+     - The run ends as if STOP had been written, and no later domain's request
+       is raised in that run. The late pulses of domain d fall where no other
+       domain pulses.
+   * - ``func_clk[d]`` stops in mid-capture, the capture watchdog expires, and
+       TEST_MODE is then cleared while it is still stopped
+     - Both watchdogs report, each once. When ``func_clk[d]`` resumes, the
+       fast side finishes a pulse train that it had begun, and otherwise acts
+       on the request and mode levels in the order its synchronizer shows them.
+       A request seen before the mode change is served with P pulses, a
+       request seen after it is dropped unserved. The domain then
+       acknowledges functional mode and its fault is released.
+   * - TEST_MODE is cleared with a request held, and set again
+     - The held request is dropped when the domain acknowledges functional
+       mode. After re-entry ``dom_clk[d]`` gives no pulse until a new request.
+   * - ``func_clk[d]`` is stopped when TEST_MODE changes
+     - The test-mode watchdog reports the domain. The change completes when
+       the clock resumes.
+   * - ``bist_rst_n`` in functional mode
+     - ``dom_clk[d]`` keeps following ``func_clk[d]`` without a change.
 
 Boundary scan
 -------------
