@@ -343,6 +343,7 @@ module clb_top
         .capture_req (capture_req[d]),
         .pulse_count (cfg.pulses[d]),
         .test_ack    (test_ack[d]),
+        .mode_open   (mode_open[d]),
         .capture_done(capture_done[d]),
         .fast_idle   (fast_idle[d]),
         .fault_set   (clock_fault_set[d]),
