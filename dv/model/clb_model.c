@@ -1093,7 +1093,9 @@ void clb_model_capture_timeout(void) {
   model.run.run_cycles_known = 0;
 }
 
+/* a test-mode watchdog report also closes the open mode change */
 void clb_model_clock_fault(int domain) {
+  model.mode_change_open = 0;
   model.regs.status |= STATUS_CLOCK_ERROR;
   if (domain >= 0 && domain < model.num_domains)
     model.regs.status |= 1u << (STATUS_DOMAIN_FAULT_LSB + domain);

@@ -163,24 +163,48 @@
       if ($time == last_func_rise[d] && race_func_first[d] == 0) race_func_first[d] = $time;
   end
 
-  // The first write comes from the given master and the second, which the open change must
-  // refuse, from the APB. A TAP write returns long after it has been served, so the APB write
-  // follows the TAP's Update-DR by a fixed time instead.
-  task automatic race_change_then_write(int master, logic [31:0] first, logic [31:0] second,
-                                        string what);
-    bit tap_error;
-    bit apb_error;
+  // The first write comes from the given master, and the APB follows with the opposite value,
+  // the first value again, START and a read of STATUS, all of which must find the change open.
+  // A TAP write returns long after it has been served, so the APB follows the TAP's Update-DR
+  // by a fixed time instead.
+  task automatic race_change_then_writes(int master, logic [31:0] first, logic [31:0] second,
+                                         string what, output logic [31:0] status);
+    logic [31:0] apb_data[3] = '{second, first, 32'd1 << COMMAND_START_BIT};
+    int apb_addr[3] = '{ADDR_CTRL, ADDR_CTRL, ADDR_COMMAND};
+    bit apb_error[4];
+    bit first_error;
+    logic [31:0] rdata;
+    logic [31:0] tap_rdata;
+    logic [1:0] tap_status;
+    int cycles;
     if (master == MASTER_TAP) begin
-      race_writes(ADDR_CTRL, first, ADDR_CTRL, second, 60000, tap_error, apb_error);
-      race_model_pair(MASTER_TAP, ADDR_CTRL, first, tap_error, MASTER_APB, ADDR_CTRL, second,
-                      apb_error);
+      fork
+        tap_access_raw(1'b1, ADDR_CTRL, first, tap_rdata, tap_status);
+        begin
+          int updates = tap_updates_dr;
+          wait (tap_updates_dr != updates);
+          #60ns;
+          for (int i = 0; i < 3; i++)
+            apb_transfer(1'b1, apb_addr[i] * 4, apb_data[i], 4'hF, rdata, apb_error[i], cycles);
+          apb_transfer(1'b0, ADDR_STATUS * 4, 0, 0, status, apb_error[3], cycles);
+          race_apb_done = $time;
+        end
+      join
+      first_error = tap_status != ACCESS_OK;
+      model_write(MASTER_TAP, ADDR_CTRL, first, 4'hF, first_error);
+      for (int i = 0; i < 3; i++) model_write(MASTER_APB, apb_addr[i], apb_data[i], 4'hF,
+                                              apb_error[i]);
+      model_read(MASTER_APB, ADDR_STATUS, status, apb_error[3]);
     end else begin
-      reg_write(MASTER_APB, ADDR_CTRL, first, tap_error);
-      reg_write(MASTER_APB, ADDR_CTRL, second, apb_error);
+      reg_write(MASTER_APB, ADDR_CTRL, first, first_error);
+      for (int i = 0; i < 3; i++) reg_write(MASTER_APB, apb_addr[i], apb_data[i], apb_error[i]);
+      reg_read(MASTER_APB, ADDR_STATUS, status, apb_error[3]);
       race_apb_done = $time;
     end
-    check(!tap_error, {"CTRL write refused ", what});
-    check(apb_error, {"CTRL write accepted while ", what});
+    check(!first_error, {"CTRL write refused ", what});
+    check(apb_error[0], {"CTRL write of the other value accepted while ", what});
+    check(apb_error[1], {"CTRL write of the same value accepted while ", what});
+    check(apb_error[2], {"START accepted while ", what});
   endtask
 
   task automatic test_race_mode_sequence();
@@ -197,28 +221,21 @@
 
     for (int master = 0; master < 2; master++) begin
       // entry still open, shown by TEST_ACTIVE clear after the refused writes
-      race_change_then_write(master, test_mode, 32'd0, "entering test mode");
-      reg_write(MASTER_APB, ADDR_CTRL, test_mode, error);
-      check(error, "CTRL write of the same value accepted while entering test mode");
-      reg_write(MASTER_APB, ADDR_COMMAND, 32'd1 << COMMAND_START_BIT, error);
-      reg_read(MASTER_APB, ADDR_STATUS, rdata, error);
+      race_change_then_writes(master, test_mode, 32'd0, "entering test mode", rdata);
       check(rdata[STATUS_TEST_ACTIVE_BIT] === 1'b0, "TEST_ACTIVE set too early for the check");
-      reg_read(MASTER_APB, ADDR_CTRL, rdata, error);
       check(cut_test_mode === 1'b1, "cut_test_mode low after the refused writes");
       reg_write_ok(MASTER_APB, ADDR_STATUS, 32'd1 << STATUS_CONFIG_ERROR_BIT);
       wait_status(STATUS_TEST_ACTIVE_BIT, 1'b1, 400, seen);
       check(seen, "TEST_ACTIVE not set after the refused writes");
       clb_model_set_test_active(1);
+      reg_read(MASTER_APB, ADDR_CTRL, rdata, error);
 
       // leaving still open, shown by no functional pulse of the slow domain yet
       leave_time = $time;
       foreach (race_func_first[d]) race_func_first[d] = 0;
-      race_change_then_write(master, 32'd0, test_mode, "leaving test mode");
+      race_change_then_writes(master, 32'd0, test_mode, "leaving test mode", rdata);
       check(race_func_first[slow] == 0 || race_func_first[slow] > race_apb_done,
             "slow domain back in functional mode too early for the check");
-      reg_write(MASTER_APB, ADDR_COMMAND, 32'd1 << COMMAND_START_BIT, error);
-      check(error, "START accepted while leaving test mode");
-      reg_read(MASTER_APB, ADDR_STATUS, rdata, error);
       reg_write_ok(MASTER_APB, ADDR_STATUS, 32'd1 << STATUS_CONFIG_ERROR_BIT);
       wait_mode_change_closed(MASTER_APB, 400);
       $display("%s first: leaving test mode closed %0t ps after the write",
