@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Generate the phase shifter tap table of the ring generator and its C twin."""
+"""Generate the ring generator structure and the phase shifter tap tables, with their C twins."""
 
 import argparse
 import bisect
@@ -17,12 +17,107 @@ FACTORS = (3, 5, 17, 257, 641, 65537, 6700417)
 RING_TERMS = (55, 36, 26, 20, 10, 0)
 MAX_CHAIN_LENGTH = 4096
 MIN_SEPARATION = MAX_CHAIN_LENGTH + GROUP_WIDTH - 1
-BUILDS = (("large", 512), ("small", 128))
+BUILDS = (("large", 512, 8), ("small", 128, 4))
 BABY_STEPS = 1 << 16
 
+# Each feedback connection of the internal-XOR form runs from stage 63 to the
+# XOR in front of stage t, for every term x^t. Both of its ends are moved
+# forward by the same number of stages. Every source then stays below every
+# destination, so each feedback cycle passes the ring closure exactly once and
+# no two of them are disjoint, which keeps the characteristic polynomial.
+RING_SHIFTS = {55: 8, 36: 14, 26: 12, 20: 6, 10: 4}
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+RING_SV_PATH = os.path.join("rtl", "clb_ring_table_pkg.sv")
+RING_C_PATH = os.path.join("dv", "model", "clb_ring_table.h")
 SV_PATH = os.path.join("rtl", "clb_phase_shifter_table_pkg.sv")
 C_PATH = os.path.join("dv", "model", "clb_phase_shifter_table.h")
+
+
+# ring generator structure
+
+def feedback_pairs():
+    pairs = []
+    for term, shift in RING_SHIFTS.items():
+        pairs.append(((RING_WIDTH - 1 + shift) % RING_WIDTH, (term + shift) % RING_WIDTH))
+    return sorted(pairs, key=lambda pair: pair[1])
+
+
+def injector_stages(channels):
+    # two taps per channel, half a ring apart, every channel on its own quarter of the spacing
+    spacing = RING_WIDTH // 2 // channels
+    return [(spacing * k + 1, spacing * k + 1 + RING_WIDTH // 2) for k in range(channels)]
+
+
+def span(pair):
+    distance = (pair[1] - pair[0]) % RING_WIDTH
+    return min(distance, RING_WIDTH - distance)
+
+
+def structure_errors(pairs):
+    errors = []
+    sources = [source for source, _ in pairs]
+    destinations = [destination for _, destination in pairs]
+    if len(set(sources)) != len(pairs):
+        errors.append("a stage drives more than one feedback connection")
+    if len(set(destinations)) != len(pairs):
+        errors.append("a stage takes more than one feedback connection")
+    for source, destination in pairs:
+        if destination == (source + 1) % RING_WIDTH or destination == source:
+            errors.append("feedback %d to %d cancels or loops on itself" % (source, destination))
+    for group in range(HOLD_GROUPS):
+        inside = [d for d in destinations if d // GROUP_WIDTH == group and d % GROUP_WIDTH]
+        if not inside:
+            errors.append("hold group %d has no feedback XOR inside it" % group)
+    for name, _, channels in BUILDS:
+        stages = [stage for taps in injector_stages(channels) for stage in taps]
+        if len(set(stages)) != len(stages):
+            errors.append("%s: two injectors share a stage" % name)
+        clash = sorted(set(stages) & set(destinations))
+        if clash:
+            errors.append("%s: injectors on feedback stages %s" % (name, clash))
+    return errors
+
+
+def step_state(state, pairs):
+    following = ((state << 1) | (state >> (RING_WIDTH - 1))) & MASK
+    for source, destination in pairs:
+        following ^= (state >> source & 1) << destination
+    return following
+
+
+def characteristic_polynomial(pairs):
+    """Minimal polynomial of stage 0's Krylov sequence, which is the characteristic one at full rank."""
+    vectors = [1]
+    for _ in range(RING_WIDTH):
+        vectors.append(step_state(vectors[-1], pairs))
+    pivots = {}
+    for power_index in range(RING_WIDTH):
+        vector, combination = vectors[power_index], 1 << power_index
+        for bit in sorted(pivots, reverse=True):
+            if vector >> bit & 1:
+                vector ^= pivots[bit][0]
+                combination ^= pivots[bit][1]
+        if not vector:
+            return None
+        pivots[vector.bit_length() - 1] = (vector, combination)
+    vector, combination = vectors[RING_WIDTH], 0
+    for bit in sorted(pivots, reverse=True):
+        if vector >> bit & 1:
+            vector ^= pivots[bit][0]
+            combination ^= pivots[bit][1]
+    return combination | (1 << RING_WIDTH)
+
+
+def polynomial_text(polynomial):
+    terms = []
+    for exponent in range(polynomial.bit_length() - 1, -1, -1):
+        if polynomial >> exponent & 1:
+            terms.append("1" if exponent == 0 else "x" if exponent == 1 else "x^%d" % exponent)
+    return " + ".join(terms)
+
+
+PAIRS = feedback_pairs()
 
 # polynomial below the leading term
 LOW_POLY = 0
@@ -177,13 +272,12 @@ def is_primitive():
 
 # ring generator as row-vector functionals
 
-def parity(value):
-    return bin(value).count("1") & 1
-
-
 def step_functional(row):
-    # stage i takes stage i-1, and stages 0 and every tap take stage 63
-    return (row >> 1) | (parity(row & LOW_POLY) << (RING_WIDTH - 1))
+    # stage j feeds its successor and the destination of its own feedback connection
+    following = ((row >> 1) | (row << (RING_WIDTH - 1))) & MASK
+    for source, destination in PAIRS:
+        following ^= (row >> destination & 1) << source
+    return following
 
 
 def stage_polynomials():
@@ -293,6 +387,79 @@ def minimum_separation(table):
 
 # output files
 
+def sv_rows(rows, indent="      "):
+    lines = []
+    for index, row in enumerate(rows):
+        end = "," if index < len(rows) - 1 else ""
+        lines.append("%s'{%s}%s" % (indent, ", ".join(str(value) for value in row), end))
+    return lines
+
+
+def c_rows(rows, indent="    "):
+    lines = []
+    for index, row in enumerate(rows):
+        end = "," if index < len(rows) - 1 else ""
+        lines.append("%s{%s}%s" % (indent, ", ".join(str(value) for value in row), end))
+    return lines
+
+
+def write_ring_sv(path):
+    lines = [
+        "// generated by scripts/phase_shifter_table.py, do not edit",
+        "package clb_ring_table_pkg;",
+        "",
+        "  // feedback connections as source and destination stage,",
+        "  // characteristic polynomial %s" % polynomial_text(LOW_POLY | 1 << RING_WIDTH),
+        "  localparam int unsigned RING_FEEDBACK_COUNT = %d;" % len(PAIRS),
+        "  localparam int unsigned RING_FEEDBACK[RING_FEEDBACK_COUNT][2] = '{",
+    ]
+    lines += sv_rows(PAIRS)
+    lines.append("  };")
+    for name, _, channels in BUILDS:
+        upper = name.upper()
+        lines.append("")
+        lines.append("  // %s build, two injector stages per channel" % name)
+        lines.append("  localparam int unsigned %s_CHANNELS = %d;" % (upper, channels))
+        lines.append("  localparam int unsigned %s_INJECTORS[%s_CHANNELS][2] = '{"
+                     % (upper, upper))
+        lines += sv_rows(injector_stages(channels))
+        lines.append("  };")
+    lines.append("")
+    lines.append("endpackage")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def write_ring_c(path):
+    lines = [
+        "/* generated by scripts/phase_shifter_table.py, do not edit */",
+        "#ifndef CLB_RING_TABLE_H",
+        "#define CLB_RING_TABLE_H",
+        "",
+        "/* feedback connections as source and destination stage,",
+        "   characteristic polynomial %s */" % polynomial_text(LOW_POLY | 1 << RING_WIDTH),
+        "#define CLB_RING_FEEDBACK_COUNT %d" % len(PAIRS),
+        "",
+        "static const unsigned char clb_ring_feedback[CLB_RING_FEEDBACK_COUNT][2] = {",
+    ]
+    lines += c_rows(PAIRS)
+    lines.append("};")
+    for name, _, channels in BUILDS:
+        upper = name.upper()
+        lines.append("")
+        lines.append("/* %s build, two injector stages per channel */" % name)
+        lines.append("#define CLB_RING_%s_CHANNELS %d" % (upper, channels))
+        lines.append("")
+        lines.append("static const unsigned char clb_ring_%s_injectors"
+                     "[CLB_RING_%s_CHANNELS][2] = {" % (name, upper))
+        lines += c_rows(injector_stages(channels))
+        lines.append("};")
+    lines.append("")
+    lines.append("#endif")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
 def write_sv(path, tables):
     lines = [
         "// generated by scripts/phase_shifter_table.py, do not edit",
@@ -305,9 +472,7 @@ def write_sv(path, tables):
                      % (name, minimum_separation(table)))
         lines.append("  localparam int unsigned %s_CHAINS = %d;" % (upper, len(table)))
         lines.append("  localparam int unsigned %s_TAPS[%s_CHAINS][3] = '{" % (upper, upper))
-        for chain, (taps, _) in enumerate(table):
-            end = "," if chain < len(table) - 1 else ""
-            lines.append("      '{%d, %d, %d}%s" % (taps + (end,)))
+        lines += sv_rows([taps for taps, _ in table])
         lines.append("  };")
         lines.append("")
     lines.append("endpackage")
@@ -328,9 +493,7 @@ def write_c(path, tables):
         lines.append("")
         lines.append("static const unsigned char clb_phase_shifter_%s_taps"
                      "[CLB_PHASE_SHIFTER_%s_CHAINS][3] = {" % (name, upper))
-        for chain, (taps, _) in enumerate(table):
-            end = "," if chain < len(table) - 1 else ""
-            lines.append("    {%d, %d, %d}%s" % (taps + (end,)))
+        lines += c_rows([taps for taps, _ in table])
         lines.append("};")
         lines.append("")
     lines.append("#endif")
@@ -338,11 +501,19 @@ def write_c(path, tables):
         handle.write("\n".join(lines) + "\n")
 
 
+WRITERS = (
+    (RING_SV_PATH, lambda path, tables: write_ring_sv(path)),
+    (RING_C_PATH, lambda path, tables: write_ring_c(path)),
+    (SV_PATH, write_sv),
+    (C_PATH, write_c),
+)
+
+
 def build_tables():
     logarithm = Logarithm()
     stage_poly = stage_polynomials()
     per_group = [candidates(g, stage_poly, logarithm) for g in range(HOLD_GROUPS)]
-    tables = [(name, select(per_group, chains)) for name, chains in BUILDS]
+    tables = [(name, select(per_group, chains)) for name, chains, _ in BUILDS]
     return tables, stage_poly
 
 
@@ -375,9 +546,21 @@ def main():
                         help="regenerate into a temporary folder and compare")
     args = parser.parse_args()
 
+    errors = structure_errors(PAIRS)
+    polynomial = characteristic_polynomial(PAIRS)
+    if polynomial != LOW_POLY | 1 << RING_WIDTH:
+        errors.append("ring generator polynomial is %s"
+                      % (polynomial_text(polynomial) if polynomial else "of lower degree"))
     if not is_primitive():
-        print("ring polynomial is not primitive")
+        errors.append("ring polynomial is not primitive")
+    if errors:
+        for error in errors:
+            print(error)
+        print("FAIL")
         return 1
+    print("ring generator: %s, primitive" % polynomial_text(polynomial))
+    print("feedback: %s" % ", ".join("%d to %d (%d stages)" % (pair + (span(pair),)) for pair in PAIRS))
+
     tables, stage_poly = build_tables()
     errors = verify(tables, stage_poly)
     for name, table in tables:
@@ -386,17 +569,15 @@ def main():
 
     if args.check:
         with tempfile.TemporaryDirectory() as folder:
-            fresh_sv = os.path.join(folder, "table_pkg.sv")
-            fresh_c = os.path.join(folder, "table.h")
-            write_sv(fresh_sv, tables)
-            write_c(fresh_c, tables)
-            for fresh, committed in ((fresh_sv, SV_PATH), (fresh_c, C_PATH)):
+            for committed, writer in WRITERS:
+                fresh = os.path.join(folder, os.path.basename(committed))
+                writer(fresh, tables)
                 path = os.path.join(ROOT, committed)
                 if not os.path.exists(path) or not filecmp.cmp(fresh, path, shallow=False):
                     errors.append("%s differs from a fresh run" % committed)
     else:
-        write_sv(os.path.join(ROOT, SV_PATH), tables)
-        write_c(os.path.join(ROOT, C_PATH), tables)
+        for committed, writer in WRITERS:
+            writer(os.path.join(ROOT, committed), tables)
 
     for error in errors:
         print(error)
