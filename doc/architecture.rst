@@ -104,8 +104,10 @@ The wrappers ``clb_sync``, ``clb_reset_sync``, ``clb_clock_gate`` and
 ``clb_clock_or`` hold every synchronizer, reset synchronizer, clock gate and
 clock OR, so that each maps to the cell the integrator chooses. The access
 handshake is the pair ``clb_access_requester`` and ``clb_access_responder``.
-Shared parameters, addresses, fields and encodings are in ``clb_pkg``, and the
-phase shifter's taps in the generated ``clb_phase_shifter_table_pkg``.
+Shared parameters, addresses, fields and encodings are in ``clb_pkg``. The
+generated ``clb_ring_table_pkg`` holds the ring generator's feedback
+connections and injector stages, and the generated
+``clb_phase_shifter_table_pkg`` the phase shifter's taps.
 
 Datapath control
 ----------------
