@@ -1,4 +1,5 @@
 rtl/clb_pkg.sv
+rtl/clb_ring_table_pkg.sv
 rtl/clb_phase_shifter_table_pkg.sv
 rtl/clb_sync.sv
 rtl/clb_reset_sync.sv

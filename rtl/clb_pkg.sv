@@ -12,12 +12,9 @@ package clb_pkg;
   localparam int unsigned CLOCK_WATCHDOG_CYCLES = 1024;
 
   // polynomials, bit i set for each x^i term below the leading one
-  localparam logic [RING_WIDTH-1:0] RING_TAPS =
-      (64'd1 << 55) | (64'd1 << 36) | (64'd1 << 26) | (64'd1 << 20) | (64'd1 << 10);
   localparam logic [RING_WIDTH-1:0] MISR_TAPS =
       (64'd1 << 51) | (64'd1 << 35) | (64'd1 << 19) | (64'd1 << 14) | (64'd1 << 11);
-  localparam logic [TOGGLE_WIDTH-1:0] TOGGLE_TAPS =
-      (16'd1 << 5) | (16'd1 << 3) | (16'd1 << 2);
+  localparam logic [TOGGLE_WIDTH-1:0] TOGGLE_TAPS = (16'd1 << 5) | (16'd1 << 3) | (16'd1 << 2);
 
   // field widths
   localparam int unsigned CHAIN_LENGTH_WIDTH = 13;
@@ -233,12 +230,6 @@ package clb_pkg;
   function automatic int unsigned mask_code_cycles(int unsigned num_chains,
                                                    int unsigned num_channels);
     return (mask_code_width(num_chains) + num_channels - 1) / num_channels;
-  endfunction
-
-  // ring generator injector stages of channel k: two per channel, evenly spaced
-  function automatic int unsigned injector_stage(int unsigned num_channels, int unsigned channel,
-                                                 int unsigned which);
-    return (RING_WIDTH / 2 / num_channels) * channel + 1 + which * (RING_WIDTH / 2);
   endfunction
 
   // MISR stage that takes compactor output k

@@ -19,6 +19,7 @@ COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "state"]
 SKIPPED_FILES = {
     "clb_pkg.sv",
     "clb_phase_shifter_table_pkg.sv",
+    "clb_ring_table_pkg.sv",
     "clb_sync.sv",
     "clb_reset_sync.sv",
     "clb_clock_gate.sv",
