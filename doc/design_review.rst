@@ -100,9 +100,10 @@ First review
      - The large build needs 128 phase shifter outputs per 16-bit group, 4111
        cycles apart. A group that is a pure delay line offers only about 105.
      - high
-     - Ring polynomial with a feedback XOR strictly inside every group (seven
-       terms). The table generator computes phases by discrete logarithm and
-       rejects pairs closer than 4111.
+     - Ring generator with a feedback connection ending strictly inside every
+       group (a polynomial of seven terms). The table generator computes
+       phases by discrete logarithm from the ring generator's own transition
+       matrix and rejects pairs closer than 4111.
      - ``scripts/phase_shifter_table.py --check`` and the galois check, both in
        ``make test``
    * - DR-9
