@@ -3,6 +3,7 @@
 
 #include "clb_model.h"
 #include "clb_phase_shifter_table.h"
+#include "clb_ring_table.h"
 
 #define RING_WIDTH 64
 #define HOLD_GROUPS 4
@@ -15,8 +16,6 @@
 #define MAX_STORED_SHIFTS 262144
 #define CHAIN_IN_WORDS (MAX_CHAINS / 32)
 
-#define RING_TAPS \
-  ((1ULL << 55) | (1ULL << 36) | (1ULL << 26) | (1ULL << 20) | (1ULL << 10))
 #define MISR_TAPS \
   ((1ULL << 51) | (1ULL << 35) | (1ULL << 19) | (1ULL << 14) | (1ULL << 11))
 #define TOGGLE_TAPS ((1u << 5) | (1u << 3) | (1u << 2))
@@ -174,22 +173,33 @@ static int log2_int(int v) {
 }
 
 /* datapath steps */
+static const unsigned char (*injector_table(int num_channels))[2] {
+  if (num_channels == CLB_RING_LARGE_CHANNELS) return clb_ring_large_injectors;
+  if (num_channels == CLB_RING_SMALL_CHANNELS) return clb_ring_small_injectors;
+  return NULL;
+}
+
 static unsigned long long injection(unsigned channel_word, int num_channels) {
+  const unsigned char(*stages)[2] = injector_table(num_channels);
   unsigned long long j = 0;
-  int spacing = 32 / num_channels;
   int k;
+  if (!stages) return 0;
   for (k = 0; k < num_channels; k++) {
     if ((channel_word >> k) & 1u) {
-      j |= 1ULL << (spacing * k + 1);
-      j |= 1ULL << (spacing * k + 33);
+      j ^= 1ULL << stages[k][0];
+      j ^= 1ULL << stages[k][1];
     }
   }
   return j;
 }
 
+/* every stage takes its predecessor, and each destination also its source */
 static unsigned long long ring_advance(unsigned long long r) {
-  unsigned long long feedback = (r >> 63) ? (RING_TAPS | 1ULL) : 0ULL;
-  return (r << 1) ^ feedback;
+  unsigned long long next = (r << 1) | (r >> 63);
+  int f;
+  for (f = 0; f < CLB_RING_FEEDBACK_COUNT; f++)
+    next ^= ((r >> clb_ring_feedback[f][0]) & 1ULL) << clb_ring_feedback[f][1];
+  return next;
 }
 
 unsigned long long clb_model_ring_step(unsigned long long r, unsigned int channel_word,
@@ -598,14 +608,14 @@ static int cs_encode_plain(int num_shifts, int num_cares, const int *care_chain,
                            const int *care_pos, const int *care_value, unsigned *words) {
   int init_cycles = (int)((model.regs.chain_cfg >> 24) & 0xFFu);
   int channels = model.num_channels;
-  int spacing = 32 / channels;
+  const unsigned char(*injectors)[2] = injector_table(channels);
   int num_words = init_cycles + num_shifts;
   int num_vars = num_words * channels;
   int form_words = (num_vars + 63) / 64;
   int max_rows = num_cares + model.code_width;
   int group_chains = model.num_chains / HOLD_GROUPS;
-  static const int ring_tap_stages[] = {10, 20, 26, 36, 55};
   form_word *forms = NULL;
+  form_word *sources = NULL;
   form_word *stage[RING_WIDTH];
   form_word *equations = NULL;
   unsigned char *rhs = NULL;
@@ -624,13 +634,16 @@ static int cs_encode_plain(int num_shifts, int num_cares, const int *care_chain,
   if (num_shifts > 0x100000) return 0;
 
   forms = (form_word *)calloc((size_t)RING_WIDTH * form_words + 1, sizeof(form_word));
+  sources =
+      (form_word *)calloc((size_t)CLB_RING_FEEDBACK_COUNT * form_words + 1, sizeof(form_word));
   equations = (form_word *)calloc((size_t)(max_rows + 1) * form_words + 1, sizeof(form_word));
   rhs = (unsigned char *)calloc((size_t)max_rows + 1, 1);
   cares = (struct care *)calloc((size_t)num_cares + 1, sizeof(struct care));
   care_source = (int *)calloc((size_t)num_shifts * HOLD_GROUPS + 1, sizeof(int));
   assignment = (unsigned char *)calloc((size_t)num_vars + 1, 1);
   pivot_column = (int *)calloc((size_t)max_rows + 1, sizeof(int));
-  if (!forms || !equations || !rhs || !cares || !care_source || !assignment || !pivot_column)
+  if (!injectors || !forms || !sources || !equations || !rhs || !cares || !care_source ||
+      !assignment || !pivot_column)
     goto done;
   for (i = 0; i < RING_WIDTH; i++) stage[i] = forms + (size_t)i * form_words;
 
@@ -677,15 +690,19 @@ static int cs_encode_plain(int num_shifts, int num_cares, const int *care_chain,
   /* run the ring symbolically and take an equation for every care bit at its time */
   for (t = 0; t < num_words && next_care < num_cares; t++) {
     if (t > 0) {
-      form_word *feedback = stage[RING_WIDTH - 1];
+      form_word *last = stage[RING_WIDTH - 1];
+      for (i = 0; i < CLB_RING_FEEDBACK_COUNT; i++)
+        memcpy(sources + (size_t)i * form_words, stage[clb_ring_feedback[i][0]],
+               sizeof(form_word) * (size_t)form_words);
       for (i = RING_WIDTH - 1; i > 0; i--) stage[i] = stage[i - 1];
-      stage[0] = feedback;
-      for (i = 0; i < 5; i++) form_xor(stage[ring_tap_stages[i]], feedback, form_words);
+      stage[0] = last;
+      for (i = 0; i < CLB_RING_FEEDBACK_COUNT; i++)
+        form_xor(stage[clb_ring_feedback[i][1]], sources + (size_t)i * form_words, form_words);
     }
     for (j = 0; j < channels; j++) {
       int var = t * channels + j;
-      stage[spacing * j + 1][var / 64] ^= 1ULL << (var % 64);
-      stage[spacing * j + 33][var / 64] ^= 1ULL << (var % 64);
+      stage[injectors[j][0]][var / 64] ^= 1ULL << (var % 64);
+      stage[injectors[j][1]][var / 64] ^= 1ULL << (var % 64);
     }
     while (next_care < num_cares && cares[next_care].time == t) {
       form_word *row = equations + (size_t)rows * form_words;
@@ -758,6 +775,7 @@ static int cs_encode_plain(int num_shifts, int num_cares, const int *care_chain,
 
 done:
   free(forms);
+  free(sources);
   free(equations);
   free(rhs);
   free(cares);

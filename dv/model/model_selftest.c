@@ -5,6 +5,7 @@
 
 #include "clb_model.h"
 #include "clb_phase_shifter_table.h"
+#include "clb_ring_table.h"
 
 static int failures;
 static int checks;
@@ -39,23 +40,23 @@ static unsigned reg_read(int addr) {
 }
 
 /* bitwise reference steps written from the equations */
+static const int ring_source[5] = {3, 5, 11, 13, 7};
+static const int ring_destination[5] = {14, 26, 38, 50, 63};
+
 static unsigned long long ring_reference(unsigned long long r, unsigned word, int channels,
                                          int inject) {
-  static const int taps[] = {10, 20, 26, 36, 55};
-  int t[64] = {0};
+  int f[64] = {0};
   int j[64] = {0};
   unsigned long long next = 0;
   int i, k;
-  for (i = 0; i < 5; i++) t[taps[i]] = 1;
+  for (i = 0; i < 5; i++) f[ring_destination[i]] = (int)(r >> ring_source[i]) & 1;
   for (k = 0; inject && k < channels; k++) {
     int bit = (word >> k) & 1;
     j[(32 / channels) * k + 1] ^= bit;
     j[(32 / channels) * k + 33] ^= bit;
   }
   for (i = 0; i < 64; i++) {
-    int r63 = (int)(r >> 63) & 1;
-    int value = i == 0 ? r63 : ((int)(r >> (i - 1)) & 1) ^ (t[i] & r63);
-    value ^= j[i];
+    int value = ((int)(r >> ((i + 63) % 64)) & 1) ^ f[i] ^ j[i];
     next |= (unsigned long long)value << i;
   }
   return next;
@@ -138,11 +139,52 @@ static int step_order_maximal(int misr) {
   return 1;
 }
 
+static int ring_table_as_specified(void) {
+  int i, k;
+  if (CLB_RING_FEEDBACK_COUNT != 5) return 0;
+  for (i = 0; i < 5; i++) {
+    if (clb_ring_feedback[i][0] != ring_source[i] || clb_ring_feedback[i][1] != ring_destination[i])
+      return 0;
+  }
+  for (k = 0; k < CLB_RING_LARGE_CHANNELS; k++) {
+    if (clb_ring_large_injectors[k][0] != 4 * k + 1 || clb_ring_large_injectors[k][1] != 4 * k + 33)
+      return 0;
+  }
+  for (k = 0; k < CLB_RING_SMALL_CHANNELS; k++) {
+    if (clb_ring_small_injectors[k][0] != 8 * k + 1 || clb_ring_small_injectors[k][1] != 8 * k + 33)
+      return 0;
+  }
+  return 1;
+}
+
+/* stage 0 of the free-running ring obeys the recurrence of its characteristic polynomial */
+static int ring_recurrence(void) {
+  static const int terms[] = {55, 36, 26, 20, 10, 0};
+  unsigned char bits[2064];
+  unsigned long long r = 0x0123456789ABCDEFULL;
+  int t, i;
+  for (t = 0; t < 2064; t++) {
+    bits[t] = (unsigned char)(r & 1ULL);
+    r = clb_model_ring_step(r, 0, 8, 0);
+  }
+  for (t = 0; t + 64 < 2064; t++) {
+    int value = 0;
+    for (i = 0; i < 6; i++) value ^= bits[t + terms[i]];
+    if (value != bits[t + 64]) return 0;
+  }
+  return 1;
+}
+
 static void test_steps(void) {
   int i, n;
   unsigned q;
 
-  check(clb_model_ring_step(1ULL << 63, 0, 8, 0) == 0x0080001004100401ULL, "ring feedback");
+  check(clb_model_ring_step(1ULL << 63, 0, 8, 0) == 1ULL, "ring closes from stage 63 to 0");
+  check(clb_model_ring_step(1ULL << 3, 0, 8, 0) == 0x4010ULL, "ring connection 3 to 14");
+  check(clb_model_ring_step(1ULL << 7, 0, 8, 0) == 0x8000000000000100ULL,
+        "ring connection 7 to 63");
+  check(ring_table_as_specified(), "ring table header as specified");
+  check(ring_recurrence(), "stage 0 follows the ring polynomial");
   check(clb_model_ring_step(0, 0x01, 8, 1) == 0x0000000200000002ULL, "ring injector channel 0");
   check(clb_model_ring_step(0, 0x02, 8, 1) == 0x0000002000000020ULL, "ring injector channel 1");
   check(clb_model_ring_step(0, 0x08, 4, 1) == 0x0200000002000000ULL, "ring injector small");
@@ -343,7 +385,7 @@ static unsigned long long lbist_reference(int chains, int channels, int domains,
     for (k = 0; k < length; k++) {
       unsigned compacted = 0;
       unsigned char in[512];
-      unsigned char old63 = ring[63];
+      unsigned char old_ring[64];
       for (c = 0; c < chains; c++) in[c] = hold[taps[c][0]] ^ hold[taps[c][1]] ^ hold[taps[c][2]];
       if (p == 0 && k == 0)
         for (c = 0; c < chains; c++) first_chain_in[c / 32] |= (unsigned)in[c] << (c % 32);
@@ -363,13 +405,9 @@ static unsigned long long lbist_reference(int chains, int channels, int domains,
         if (update)
           for (i = 16 * g; i < 16 * g + 16; i++) hold[i] = ring[i];
       }
-      for (i = 63; i > 0; i--) ring[i] = ring[i - 1];
-      ring[0] = old63;
-      ring[10] ^= old63;
-      ring[20] ^= old63;
-      ring[26] ^= old63;
-      ring[36] ^= old63;
-      ring[55] ^= old63;
+      memcpy(old_ring, ring, sizeof(ring));
+      for (i = 0; i < 64; i++) ring[i] = old_ring[(i + 63) % 64];
+      for (i = 0; i < 5; i++) ring[ring_destination[i]] ^= old_ring[ring_source[i]];
       q = ((q << 1) & 0xFFFFu) ^ ((q & 0x8000u) ? 0x2Du : 0u);
     }
     if (p == patterns) break;
