@@ -10,9 +10,9 @@ import numpy as np
 
 REPOSITORY = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(REPOSITORY, "dv", "model", "clb_phase_shifter_table.h")
+RING_TABLE = os.path.join(REPOSITORY, "dv", "model", "clb_ring_table.h")
 
 WIDTH = 64
-RING_TAPS = [10, 20, 26, 36, 55]
 NUM_CHAINS = 128
 NUM_CHANNELS = 4
 NUM_DOMAINS = 4
@@ -42,21 +42,25 @@ def read_taps():
     return [numbers[index : index + 3] for index in range(0, len(numbers), 3)]
 
 
-def injection_stages(channel):
-    spacing = 32 // NUM_CHANNELS
-    return [spacing * channel + 1, spacing * channel + 33]
+def read_pairs(name):
+    with open(RING_TABLE) as handle:
+        text = handle.read()
+    match = re.search(name + r"\s*\[[^]]*\]\s*\[2\]\s*=\s*\{(.*?)\};", text, re.DOTALL)
+    numbers = [int(number) for number in re.findall(r"\d+", match.group(1))]
+    return [tuple(numbers[index : index + 2]) for index in range(0, len(numbers), 2)]
+
+
+CONNECTIONS = read_pairs("clb_ring_feedback")
+INJECTORS = read_pairs("clb_ring_small_injectors")
 
 
 def ring_step(ring, word_column):
-    # ring holds one row of channel-bit coefficients per stage
-    feedback = ring[WIDTH - 1].copy()
-    following = np.zeros_like(ring)
-    following[0] = feedback
-    following[1:] = ring[:-1]
-    for tap in RING_TAPS:
-        following[tap] ^= feedback
+    # ring holds one row of channel-bit coefficients per stage, and the step is A r ^ B u
+    following = np.roll(ring, 1, axis=0)
+    for source, destination in CONNECTIONS:
+        following[destination] ^= ring[source]
     for channel in range(NUM_CHANNELS):
-        for stage in injection_stages(channel):
+        for stage in INJECTORS[channel]:
             following[stage, word_column + channel] ^= 1
     return following
 
@@ -206,6 +210,8 @@ def main():
     random = np.random.default_rng(args.seed)
     taps = read_taps()
     check(len(taps) == NUM_CHAINS, "small phase shifter table has %d outputs" % NUM_CHAINS)
+    print("ring connections %s, small injectors %s" % (CONNECTIONS, INJECTORS))
+    check(len(INJECTORS) == NUM_CHANNELS, "small build has %d channels of injectors" % NUM_CHANNELS)
 
     # ranks of a small load, the ring taking NUM_CHANNELS new bits per cycle until it is full
     equations, ranks = load_equations(taps, args.init_cycles, args.shifts)

@@ -15,7 +15,6 @@ WIDTH = 64
 ORDER = 2**WIDTH - 1
 ORDER_FACTORS = [3, 5, 17, 257, 641, 65537, 6700417]
 RING_POLYNOMIAL = "x^64 + x^55 + x^36 + x^26 + x^20 + x^10 + 1"
-RING_TAPS = [10, 20, 26, 36, 55]
 MISR_POLYNOMIAL = "x^64 + x^51 + x^35 + x^19 + x^14 + x^11 + 1"
 MISR_TAPS = [11, 14, 19, 35, 51]
 MIN_SEPARATION = 4096 + 15
@@ -43,6 +42,79 @@ def transition_matrix(taps):
     return GF2(matrix)
 
 
+def ring_matrix(connections):
+    matrix = np.zeros((WIDTH, WIDTH), dtype=int)
+    for stage in range(WIDTH):
+        matrix[stage, (stage + WIDTH - 1) % WIDTH] = 1
+    for source, destination in connections:
+        matrix[destination, source] ^= 1
+    return GF2(matrix)
+
+
+def injection_matrix(injectors):
+    matrix = np.zeros((WIDTH, len(injectors)), dtype=int)
+    for channel, stages in enumerate(injectors):
+        for stage in stages:
+            matrix[stage, channel] ^= 1
+    return GF2(matrix)
+
+
+# ring generator structure
+
+
+def parse_pairs(text, name):
+    match = re.search(name + r"[^=]*=\s*'?\{(.*?)\};", text, re.DOTALL)
+    if match is None:
+        return None
+    numbers = [int(number) for number in re.findall(r"\d+", match.group(1))]
+    return [tuple(numbers[index : index + 2]) for index in range(0, len(numbers), 2)]
+
+
+def read_ring_tables():
+    tables = {}
+    for path, names in (
+        (
+            os.path.join(REPOSITORY, "dv", "model", "clb_ring_table.h"),
+            ("clb_ring_feedback", "clb_ring_large_injectors", "clb_ring_small_injectors"),
+        ),
+        (
+            os.path.join(REPOSITORY, "rtl", "clb_ring_table_pkg.sv"),
+            ("RING_FEEDBACK", "LARGE_INJECTORS", "SMALL_INJECTORS"),
+        ),
+    ):
+        if not os.path.exists(path):
+            return None
+        with open(path) as handle:
+            text = handle.read()
+        tables[path] = [parse_pairs(text, name) for name in names]
+    values = list(tables.values())
+    check(all(table is not None for entry in values for table in entry), "ring tables found")
+    check(values[0] == values[1], "C and SystemVerilog ring tables are the same")
+    connections, large, small = values[0]
+    return connections, {"large": large, "small": small}
+
+
+def check_ring_structure(connections, injectors):
+    print("ring connections (source, destination): %s" % connections)
+    sources = [source for source, _ in connections]
+    destinations = [destination for _, destination in connections]
+    check(len(set(sources)) == len(sources), "fan-out: no stage drives more than one connection besides its successor")
+    check(len(set(destinations)) == len(destinations), "one XOR: no stage takes two connections")
+    for build, (_, channels) in BUILDS.items():
+        stages = [stage for pair in injectors[build] for stage in pair]
+        spacing = 32 // channels
+        formula = [(spacing * channel + 1, spacing * channel + 33) for channel in range(channels)]
+        check(injectors[build] == formula, "%s injector stages are (32 / %d) k + 1 and + 33" % (build, channels))
+        check(len(set(stages)) == len(stages), "one XOR: no %s stage takes two injectors" % build)
+        check(not set(stages) & set(destinations), "no %s stage takes both a connection and an injector" % build)
+    for group in range(HOLD_GROUPS):
+        inside = [d for d in destinations if group * HOLD_GROUP_WIDTH < d < (group + 1) * HOLD_GROUP_WIDTH]
+        check(bool(inside), "hold group %d holds a connection strictly inside it (destinations %s)" % (group, inside))
+    spans = [min((d - s) % WIDTH, (s - d) % WIDTH) for s, d in connections]
+    print("connection spans %s, longest %d of %d stages" % (spans, max(spans), WIDTH))
+    check(max(spans) <= WIDTH // 2, "every connection spans at most half the ring")
+
+
 def characteristic_poly(matrix):
     # the field's own characteristic_poly expands cofactors, far too slow at 64, so the krylov
     # sequence of stage 0 gives the minimal polynomial, which is the characteristic one at full rank
@@ -63,15 +135,18 @@ def characteristic_poly(matrix):
     return polynomial if not np.any(value) else None
 
 
-def check_polynomials():
-    for name, taps, text in (
-        ("ring generator", RING_TAPS, RING_POLYNOMIAL),
-        ("MISR", MISR_TAPS, MISR_POLYNOMIAL),
+def check_polynomials(ring):
+    for name, matrix, text in (
+        ("ring generator", ring, RING_POLYNOMIAL),
+        ("MISR", transition_matrix(MISR_TAPS), MISR_POLYNOMIAL),
     ):
         documented = galois.Poly.Str(text)
-        measured = characteristic_poly(transition_matrix(taps))
+        measured = characteristic_poly(matrix)
         check(measured == documented, "%s characteristic polynomial is %s" % (name, measured))
-        check(documented.is_primitive(), "%s polynomial is primitive" % name)
+        check(
+            measured is not None and measured.degree == WIDTH and measured.is_primitive(),
+            "%s characteristic polynomial is primitive of degree %d" % (name, WIDTH),
+        )
 
 
 # phase shifter tables
@@ -93,7 +168,7 @@ def parse_taps(path, pattern):
 # discrete logarithms in GF(2^64), vectorized over many elements
 
 
-REDUCTION = np.uint64(sum(1 << tap for tap in RING_TAPS) | 1)
+REDUCTION = np.uint64(int(galois.Poly.Str(RING_POLYNOMIAL)) & (2**WIDTH - 1))
 
 
 def field_multiply(left, right):
@@ -155,8 +230,19 @@ def field_logarithm(values):
     return logarithms
 
 
-def output_phases(field, outputs, compare_log):
-    ring = transition_matrix(RING_TAPS)
+def matrix_power(matrix, exponent):
+    # plain integer products reduced mod 2, far faster than the field's own at this size
+    result = np.eye(WIDTH, dtype=np.int64)
+    square = np.array(matrix, dtype=np.int64)
+    while exponent:
+        if exponent & 1:
+            result = (result @ square) & 1
+        square = (square @ square) & 1
+        exponent >>= 1
+    return result
+
+
+def output_phases(field, ring, outputs, compare_log):
     basis = GF2(np.zeros((WIDTH, WIDTH), dtype=int))
     row = GF2(np.eye(WIDTH, dtype=int)[0])
     for power in range(WIDTH):
@@ -182,10 +268,20 @@ def output_phases(field, outputs, compare_log):
             field(elements[0]).log() == phases[0],
             "phase of the first output agrees with the field logarithm",
         )
+
+    # an output of phase p reads stage 0 p steps later, checked on the matrix for a few outputs
+    stage0 = GF2(np.eye(WIDTH, dtype=int)[0])
+    shown = True
+    for index in range(0, len(outputs), max(1, len(outputs) // 4)):
+        vector = GF2(np.zeros(WIDTH, dtype=int))
+        vector[list(outputs[index])] = 1
+        advanced = (np.array(stage0, dtype=np.int64) @ matrix_power(ring, phases[index])) & 1
+        shown &= bool(np.array_equal(advanced, np.array(vector, dtype=np.int64)))
+    check(shown, "sampled outputs equal stage 0 advanced by their phase")
     return phases
 
 
-def check_phase_shifter(field):
+def check_phase_shifter(field, ring):
     header = parse_taps(
         os.path.join(REPOSITORY, "dv", "model", "clb_phase_shifter_table.h"),
         r"clb_phase_shifter_%s_taps[^=]*=\s*\{(.*?)\};",
@@ -212,12 +308,12 @@ def check_phase_shifter(field):
         check(in_group, "%s outputs are three distinct bits of their own hold group" % build)
         check(len(set(outputs)) == chains, "%s outputs are distinct" % build)
 
-        phases = sorted(output_phases(field, outputs, build == "large"))
+        phases = sorted(output_phases(field, ring, outputs, build == "large"))
         gaps = [right - left for left, right in zip(phases, phases[1:])]
         gaps.append(phases[0] + ORDER - phases[-1])
         check(
             min(gaps) >= MIN_SEPARATION,
-            "%s minimum phase separation %d cycles" % (build, min(gaps)),
+            "%s minimum phase separation {:,} cycles, at least {:,}".format(min(gaps), MIN_SEPARATION) % build,
         )
 
 
@@ -226,6 +322,25 @@ def check_phase_shifter(field):
 
 def misr_stage(channels, channel):
     return (WIDTH // channels) * channel + 32 // channels
+
+
+def check_ring_steps(model_path, ring, injectors, random):
+    model = ctypes.CDLL(os.path.abspath(model_path))
+    model.clb_model_ring_step.restype = ctypes.c_ulonglong
+    model.clb_model_ring_step.argtypes = [ctypes.c_ulonglong, ctypes.c_uint, ctypes.c_int, ctypes.c_int]
+    for build, (_, channels) in BUILDS.items():
+        inject = injection_matrix(injectors[build])
+        mismatches = 0
+        for _ in range(200):
+            start = int(random.integers(0, 2**63)) << 1 | int(random.integers(0, 2))
+            word = int(random.integers(0, 2**channels))
+            state = GF2([(start >> bit) & 1 for bit in range(WIDTH)])
+            channel_bits = GF2([(word >> channel) & 1 for channel in range(channels)])
+            expected = ring @ state + inject @ channel_bits
+            value = sum(1 << bit for bit in range(WIDTH) if expected[bit])
+            if value != model.clb_model_ring_step(start, word, channels, 1):
+                mismatches += 1
+        check(mismatches == 0, "%s ring steps with injection of 200 random states match the model" % build)
 
 
 def check_misr_signatures(model_path, random):
@@ -264,14 +379,23 @@ def main():
     args = parser.parse_args()
     random = np.random.default_rng(args.seed)
 
-    check_polynomials()
+    tables = read_ring_tables()
+    check(tables is not None, "ring table files present")
+    if tables is None:
+        print("TEST FAILED galois")
+        return 1
+    connections, injectors = tables
+    ring = ring_matrix(connections)
+    check_ring_structure(connections, injectors)
+    check_polynomials(ring)
     field = galois.GF(
         2**WIDTH,
         irreducible_poly=galois.Poly.Str(RING_POLYNOMIAL),
         primitive_element=2,
         verify=False,
     )
-    check_phase_shifter(field)
+    check_phase_shifter(field, ring)
+    check_ring_steps(args.model, ring, injectors, random)
     check_misr_signatures(args.model, random)
 
     print("TEST FAILED galois" if failures else "TEST PASSED galois")
