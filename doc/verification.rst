@@ -73,8 +73,12 @@ to the model before it is written to the design, because the first shifts come
 before the write completes. Where two masters race, the testbench finds the
 order from the outcome and then gives the model both accesses in that order.
 The model is told the events that it cannot time itself: TEST_ACTIVE seen,
-``bist_done`` risen, a capture timeout, a clock fault, BUSY low after STOP, and
-an engine reset.
+the end of an open change of TEST_MODE, ``bist_done`` risen, a capture timeout,
+a clock fault, BUSY low after STOP, and an engine reset. A change of TEST_MODE
+that leaves test mode shows no status bit when it closes, so the testbench
+writes CTRL with the value it already holds until the write is accepted. Such a
+write changes nothing and is refused exactly while a change is open, and the
+model must agree that one was open for every refusal.
 
 Every clock half period is a multiple of 10 ps. The edges of ``bist_clk`` fall
 on multiples of 10 ps and those of ``func_clk`` on 3 ps past them, so that each
@@ -702,6 +706,67 @@ how often each occurred.
        earliest. With ``bist_clk`` held, A was applied in 9 or 10, 7 or 8 and
        2 to 5 of 10 cuts at 2.5, 8 and 20 ns
 
+Register-file races
+-------------------
+
+The tests in ``dv/tb/tb_tests_race.svh`` cover the races of DR-13 and of the
+registered START and STOP between the two masters. Each trial starts a TAP
+write and, a chosen time after the TAP enters Update-DR, an APB write, as in
+``masters_race``. A sweep of 48 trials moves the APB write by 0.5 ns steps from
+0 to 23.5 ns. Both orders of service occur in every sweep, and the outcome
+changes within an engine cycle or two of offset, so the trials near the change
+present both requests in one engine cycle or in neighbouring ones. Which
+access was served first is found from the outcome, and the model then gets both
+accesses in that order and must agree with both responses. A rule of the
+specification that the design broke would make the two responses disagree with
+every order, which the model reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``race_mode_start``
+     - CTRL = 0 (TEST_MODE cleared) from one master and START from the other,
+       for each assignment of the two writes to the masters. Exactly one of the
+       two is accepted. If the CTRL write wins, START is refused with
+       CONFIG_ERROR, ``cut_scan_en`` stays low and no ``dom_clk`` pulse comes
+       from ``bist_clk`` for 64 cycles after both writes, and ``cut_test_mode``
+       falls. If START wins, the CTRL write is refused as busy and TEST_MODE
+       stays set. A run against the model follows the sweeps (DR-13)
+   * - ``race_mode_sequence``
+     - Domain 1 at a 100 ns period. TEST_MODE = 1, then at once TEST_MODE = 0,
+       TEST_MODE = 1 again and START from the APB, then a read of STATUS. The
+       three writes are refused, and TEST_ACTIVE still reads 0 in the read,
+       which shows that the entry was still open. The same for leaving test
+       mode, where no functional ``dom_clk`` pulse of domain 1 may come before
+       the last APB write completes, which shows that the change was still
+       open. The first write comes from the APB and then from the TAP, with the
+       APB following the TAP's Update-DR by 60 ns. The test waits for each
+       change to close and ends with a run against the model (DR-13)
+   * - ``race_start_command``
+     - START from one master against START or STOP from the other, for each
+       assignment. For two STARTs exactly one is accepted and the other is
+       refused without CONFIG_ERROR. For START and STOP both are accepted. If
+       BUSY is clear after both, the STOP followed the START, the run has no
+       result and its ``bist_clk`` pulses must equal the shifts of the
+       ``cut_scan_en`` cycles after the load, fill and settle cycles.
+       Otherwise the STOP came first and the run goes on. The sweeps with STOP
+       must include a run that ended with ``cut_scan_en`` high for one cycle,
+       which is the run of a STOP served in the cycle after START
+
+The counts of each order and the lengths of the runs ended by STOP are
+printed. In the simulator with the seeds of ``dv/tests.list``, every sweep
+reached both orders, with 19 to 29 trials in each, and the runs ended by STOP
+had ``cut_scan_en`` high for 1 to 6 cycles, for one cycle in 5 to 14 trials of
+each sweep.
+
+On the register file before the rules of DR-13, ``race_mode_start`` failed in
+the small build: with TEST_MODE = 0 from the TAP and START from the APB, both
+writes were accepted at several offsets from 10 to 17 ns, and ``cut_scan_en``
+then went high with TEST_MODE clear. ``race_mode_sequence`` failed there too,
+with every CTRL write of the sequence accepted.
+
 Compressed-scan tests
 ---------------------
 
@@ -781,9 +846,10 @@ Decompressor equations
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``dv/py/check_decompressor.py`` runs in ``make test``. It builds the equations
-of a load over GF(2) from the datapath section of the specification, without
-the model. The equations cover the ring generator with its injectors, the hold
-register with low-toggle off and the phase shifter table in
+of a load over GF(2) from the decompressor equations of the specification,
+without the model. The equations cover the ring generator with the connections
+and injector stages of ``dv/model/clb_ring_table.h``, the hold register with
+low-toggle off and the phase shifter table in
 ``dv/model/clb_phase_shifter_table.h``. For ``clb_small`` with I = 3 and 24
 shifts it reports these ranks.
 
@@ -822,8 +888,76 @@ Results
    * - The same entries in Verilator
      - All pass
    * - ``check_decompressor.py``, seed 1
-     - Passes. 7 of 18 random cubes have a solution, and each of the other 11
+     - Passes. 9 of 18 random cubes have a solution, and each of the other 9
        is inconsistent in the equations
    * - Model self-test
      - Passes, with the checks of a load shorter than the init cycles and of
        a capture on a stopped domain
+
+Reference model and independent checks
+---------------------------------------
+
+The C model in ``dv/model`` steps the ring generator as the specification
+gives it, every stage taking its predecessor and each destination also its
+source, from the connection list and the injector stages of
+``dv/model/clb_ring_table.h``. Its encoder runs the same step on linear forms
+over the channel bits. Its register file serves START and STOP as single
+accesses, so the registered commands change only the timing it reports:
+T = 6 + S + P(L + 2S + W) + L for RUN_CYCLES. It refuses START unless both
+CTRL.TEST_MODE and TEST_ACTIVE are set, clears TEST_ACTIVE on the write that
+clears TEST_MODE, and refuses a CTRL write with byte 0 strobed from a write
+that changed TEST_MODE until it is told that every domain has acknowledged, or
+that a domain has been reported by its watchdog. A stopped domain that a
+capture reaches ends an LBIST run with DONE and FAIL and a compressed-scan run
+as STOP.
+
+``model_selftest`` checks the ring step bit by bit against the specification's
+equations with the connections typed in from its table, that the generated
+header holds that table and the injector formula, that stage 0 of the
+free-running ring obeys the recurrence of the ring polynomial, and that the
+ring generator and the MISR have period 2^64 - 1. It also runs an independent
+LBIST computation against the model's signature, checks the rules of CTRL and
+test mode above, and checks the encoder against ranks measured on the model's
+own loads.
+
+``dv/py/check_galois.py`` builds the transition matrix A of the ring generator
+from the C header, after checking that the SystemVerilog package holds the same
+list, and checks these properties with the galois package:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result (``make test``, ``python/galois``)
+   * - Characteristic polynomial of A
+     - x^64 + x^55 + x^36 + x^26 + x^20 + x^10 + 1, primitive of degree 64
+   * - Fan-out, no stage driving more than one connection besides its successor
+     - holds, sources 3, 5, 7, 11 and 13
+   * - One XOR in front of any stage, no stage with both a connection and an
+       injector, injector stages by the specification's formula
+     - holds in both builds
+   * - A destination strictly inside every hold group
+     - 14, 26, 38, and 50 and 63
+   * - Longest connection
+     - 27 of 64 stages
+   * - Minimum phase separation, ``clb_large``
+     - 88,568,332,018,364 cycles (at least 4,111)
+   * - Minimum phase separation, ``clb_small``
+     - 358,776,460,562,867 cycles (at least 4,111)
+   * - Characteristic polynomial of the MISR
+     - x^64 + x^51 + x^35 + x^19 + x^14 + x^11 + 1, primitive
+   * - Ring steps with injection (200 per build) and MISR signatures (8 streams
+       per build) against the model
+     - match
+
+The phases are discrete logarithms in GF(2^64) computed by Pohlig-Hellman from
+the Krylov basis of stage 0 under A. Every phase is confirmed as a power of the
+primitive element, one against the galois package's own logarithm, and four
+outputs of each build by raising A to the phase and comparing stage 0 with the
+output's taps.
+
+``dv/py/check_kyupy.py`` synthesizes the testbench core's capture function
+(``dv/tests/cases/core_capture.v``) to a gate netlist, simulates it with kyupy
+for 512 random states in two configurations and compares every captured bit
+with the model's capture function. It does not involve the ring generator.
+

@@ -70,8 +70,8 @@ Each figure names the make target that measured it. Targets are those of the spe
 | back-to-back APB access, pclk cycles each | at most 14 | 12 | 12 | `make test` (`apb_latency`) |
 | worst chain input transition rate at update probability 1/8, 16,384 shifts | at most 7.5 % | 6.5 to 6.9 % | 6.5 to 6.9 % | `make test` (`low_toggle_rate`) |
 | mean chain input transition rate with low-toggle off | about 50 % | 50.0 % | 50.0 % | `make test` (`low_toggle_rate`) |
-| LBIST run length against 5 + S + P(L + 2S + W) + L | exact | every run | every run | `make test` (`lbist`, RUN_CYCLES) |
-| minimum phase separation of the phase shifter outputs (cycles) | at least 4,111 | 6,401,154,355,572 | 290,476,419,055,827 | `make test` (galois check) |
+| LBIST run length against 6 + S + P(L + 2S + W) + L | exact | every run | every run | `make test` (`lbist`, RUN_CYCLES) |
+| minimum phase separation of the phase shifter outputs (cycles) | at least 4,111 | 88,568,332,018,364 | 358,776,460,562,867 | `make test` (galois check) |
 | line and branch coverage of `rtl/` | at least 90 % | 98.4 % lines, 98.3 % branches (both builds merged) | | `make coverage` |
 | mutants killed of 30 | at most 2 survivors | 29 killed, 1 waived | | `make mutants` |
 
