@@ -480,10 +480,13 @@ Capture scheduler
 
 ``clb_formal_sequencer`` contains ``clb_sequencer`` with two domains and one
 channel on a single clock. Every input from the clock controllers and the
-tester is free. The configuration changes only while the sequencer is idle,
-and START comes only while idle, with TEST_ACTIVE set and a valid pattern
-count and chain length, as the register file serves it. A cover run reaches a
-request of the second domain after the first pattern, so the proof is not
+tester is free. The harness serves START and STOP as the register file does.
+START is accepted only while neither the sequencer nor an accepted START is
+busy, with TEST_MODE and TEST_ACTIVE set and a valid pattern count and chain
+length, and both commands reach the sequencer one cycle after they are served.
+The configuration changes only while nothing is busy. Cover runs reach a
+request of the second domain after the first pattern, an LBIST run ended by a
+domain fault, and a compressed-scan run ended by one, so the proof is not
 vacuous.
 
 .. list-table::
@@ -498,6 +501,14 @@ vacuous.
    * - ``request_after_done_low``
      - A request rises only after a cycle with that domain's done low and
        ``shift_en`` low.
+   * - ``scan_enable_in_test_mode``
+     - ``cut_scan_en`` is high only while TEST_ACTIVE is set.
+   * - ``start_when_idle``
+     - The registered START reaches the sequencer only while it is idle.
+   * - ``no_request_after_fault``
+     - No capture request rises after a domain fault until the run has ended.
+   * - ``fault_result_is_fail``
+     - A run with a domain fault never ends with a pass.
 
 Results
 ~~~~~~~
@@ -550,14 +561,14 @@ because ``SYNTHESIS`` is defined. A bounded depth counts proof steps, and in
      - as described above
      - abc pdr
      - unbounded
-     - all three hold
+     - all seven hold
      - 1 s
    * - ``sequencer`` ``cover``
      - as described above
      - smtbmc yices
      - cover, 40 steps
-     - reached in 12 steps
-     - 1 s
+     - all three reached, in 6, 10 and 13 steps
+     - 2 s
 
 With abc pdr, the tasks with resets of both sides ran for more than 15 minutes
 without a result, so they are bounded like the engine-reset tasks. The bound is

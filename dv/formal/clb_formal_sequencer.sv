@@ -28,15 +28,18 @@ module clb_formal_sequencer
   assign rst_n = rst_n_pin && !first_cycle;
 
   // register file side
-  // The configuration changes only while the sequencer is idle, and START is
-  // served only when idle, with test mode acknowledged and a valid
-  // configuration, as the register file does.
+  // As in the register file, START is accepted only when idle, in test mode with the domains
+  // acknowledged and a valid configuration, and both commands reach the sequencer one cycle
+  // after they are served. The configuration changes only while neither the sequencer nor an
+  // accepted START is pending.
   config_t           cfg;
   logic              cmd_start;
   logic              cmd_stop;
   sequencer_status_t status;
   logic              test_active;
   logic              config_valid;
+  logic              busy;
+  logic              start_accept;
 
   assign config_valid = cfg.pattern_count != '0 && cfg.chain_length != '0 &&
       cfg.chain_length <= CHAIN_LENGTH_WIDTH'(MAX_CHAIN_LENGTH) &&
@@ -44,13 +47,23 @@ module clb_formal_sequencer
        cfg.init_cycles >= INIT_CYCLES_WIDTH'(mask_code_cycles(
       NUM_DOMAINS, 1
   )));
-  assign cmd_start = start_pin && !status.busy && test_active && config_valid;
-  assign cmd_stop = stop_pin;
+  assign busy = status.busy || cmd_start;
+  assign start_accept = start_pin && !busy && cfg.test_mode && test_active && config_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_start <= 1'b0;
+      cmd_stop  <= 1'b0;
+    end else begin
+      cmd_start <= start_accept;
+      cmd_stop  <= stop_pin;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg <= '0;
-    end else if (!status.busy && !cmd_start) begin
+    end else if (!busy && !start_accept) begin
       cfg <= cfg_pin;
     end
   end
@@ -105,6 +118,14 @@ module clb_formal_sequencer
 
   assign request_rise = capture_req & ~request_before;
 
+  // a domain fault seen during the current run
+  logic fault_in_run = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !status.busy) fault_in_run <= 1'b0;
+    else if (done_fault != '0) fault_in_run <= 1'b1;
+  end
+
   // at most one bit set
   logic single_request;
 
@@ -121,9 +142,29 @@ module clb_formal_sequencer
   assert property (@(posedge clk) !rst_n || reset_before ||
       (request_rise & done_before) == '0 && (request_rise == '0 || !shift_before));
 
+  scan_enable_in_test_mode :
+  assert property (@(posedge clk) !rst_n || !cut_scan_en || test_active);
+
+  start_when_idle :
+  assert property (@(posedge clk) !rst_n || !cmd_start || !status.busy);
+
+  no_request_after_fault :
+  assert property (@(posedge clk) !rst_n || !fault_in_run || request_rise == '0);
+
+  fault_result_is_fail :
+  assert property (@(posedge clk) !rst_n || !fault_in_run || !status.done_set || !status.pass);
+
   second_domain_requested :
   cover property (@(posedge clk) rst_n && request_rise[NUM_DOMAINS-1] && request_before == '0 &&
       u_sequencer.status.pattern_index != '0);
+
+  lbist_ended_by_fault :
+  cover property (@(posedge clk) rst_n && fault_in_run && cfg.mode == MODE_LBIST &&
+      status.done_set);
+
+  compressed_ended_by_fault :
+  cover property (@(posedge clk) rst_n && fault_in_run && cfg.mode == MODE_COMPRESSED &&
+      status.busy && u_sequencer.phase_next == 4'd0);
 `else
   one_request :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(capture_req))
@@ -137,6 +178,23 @@ module clb_formal_sequencer
   assert property (@(posedge clk) disable iff (!rst_n || reset_before)
       request_rise != '0 |-> (request_rise & done_before) == '0 && !shift_before)
   else $error("capture request raised over a high done or a shift");
+
+  scan_enable_in_test_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_scan_en |-> test_active)
+  else $error("cut_scan_en high without test_active");
+
+  start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_start |-> !status.busy)
+  else $error("start reached a busy sequencer");
+
+  no_request_after_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_in_run |-> request_rise == '0)
+  else $error("capture request raised after a domain fault in the run");
+
+  fault_result_is_fail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_in_run && status.done_set |-> !status.pass)
+  else $error("run with a domain fault ended with a pass");
 `endif
 
 endmodule

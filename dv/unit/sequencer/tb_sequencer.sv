@@ -517,6 +517,10 @@ module tb_sequencer;
     cfg = fields;
     @(negedge clk);
 
+    // START is served only with test_active set, so a fault left by the last test must close
+    for (int n = 0; n < 200 && !test_active; n++) @(negedge clk);
+    expect_true(test_active, "test_active clear before START");
+
     for (int n = 0; n < MAX_RUN_CYCLES; n++) begin
       cycle_t observed;
 
