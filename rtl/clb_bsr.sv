@@ -9,6 +9,7 @@ module clb_bsr
     input  logic                         tdi,
     input  instruction_e                 instruction,
     input  tap_state_e                   tap_state,
+    input  pin_control_t                 pin_control,
     output logic                         bsr_tdo,
     input  logic                         lbist_safe,
     input  logic         [   NUM_IO-1:0] core_out,
@@ -31,21 +32,11 @@ module clb_bsr
   localparam int unsigned LANE_BASE = CELLS_PER_PIN * NUM_IO;
   localparam int unsigned NUM_CELLS = LANE_BASE + CELLS_PER_LANE * NUM_LANES;
 
-  // instruction classes
+  // register selection
   logic selected;
-  logic ac_test;
-  logic extest_class;
-  logic drive_pins;
-  logic highz;
-  logic isolate;
 
   assign selected = instruction inside {IR_EXTEST, IR_SAMPLE, IR_PRELOAD, IR_EXTEST_PULSE,
                                         IR_EXTEST_TRAIN};
-  assign ac_test = instruction inside {IR_EXTEST_PULSE, IR_EXTEST_TRAIN};
-  assign extest_class = instruction == IR_EXTEST || ac_test;
-  assign drive_pins = extest_class || instruction == IR_CLAMP;
-  assign highz = instruction == IR_HIGHZ;
-  assign isolate = drive_pins || highz;
 
   // register strobes
   logic capture;
@@ -72,8 +63,8 @@ module clb_bsr
   end
 
   // test receivers
-  assign lane_ac_mode = ac_test;
-  assign lane_rx_init = ac_test && tap_state inside {TAP_UPDATE_DR, TAP_UPDATE_IR};
+  assign lane_ac_mode = pin_control.ac_mode;
+  assign lane_rx_init = pin_control.ac_mode && pin_control.update_window;
 
   // serial path, cell 0 nearest tdo
   logic [NUM_CELLS:0] chain;
@@ -125,6 +116,10 @@ module clb_bsr
   end
 
   // lane cells
+  logic lane_drive;
+
+  assign lane_drive = pin_control.isolate && pin_control.drive;
+
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     clb_bsr_ac_driver_cell u_driver_cell (
         .tck       (tck),
@@ -134,7 +129,7 @@ module clb_bsr
         .update    (update),
         .serial_in (chain[LANE_BASE+CELLS_PER_LANE*l+1]),
         .serial_out(chain[LANE_BASE+CELLS_PER_LANE*l]),
-        .drive     (drive_pins),
+        .drive     (lane_drive),
         .invert    (invert),
         .test_en   (lane_tx_test_en[l]),
         .test_data (lane_tx_test_data[l])
@@ -161,44 +156,36 @@ module clb_bsr
     );
   end
 
-  // pins, with the lbist safe state as a combinational override that needs no tck
-  always_comb begin
-    if (isolate) begin
-      pad_out = out_update;
-    end else begin
-      pad_out = core_out;
-    end
-
-    if (highz) begin
-      pad_oe = '0;
-    end else if (drive_pins) begin
-      pad_oe = oe_update;
-    end else if (lbist_safe) begin
-      pad_oe = '0;
-    end else begin
-      pad_oe = core_oe;
-    end
-
-    if (highz) begin
-      lane_tx_hiz = 1'b1;
-    end else if (drive_pins) begin
-      lane_tx_hiz = 1'b0;
-    end else begin
-      lane_tx_hiz = lbist_safe;
-    end
-
-    if (lbist_safe) begin
-      core_in = '0;
-    end else if (isolate) begin
-      core_in = in_update;
-    end else begin
-      core_in = pad_in;
-    end
-  end
+  // pins
+  // Every select is one flop. The tap never changes isolate and drive at the same edge, and the
+  // update stages change only in Update-DR, so no pin passes through a wrong value. The lbist
+  // safe state acts without tck because a power-on run can start with the tap held in reset.
+  assign pad_out = pin_control.isolate ? out_update : core_out;
+  assign pad_oe = pin_control.isolate ? oe_update & {NUM_IO{pin_control.drive}} :
+      core_oe & {NUM_IO{!lbist_safe}};
+  assign lane_tx_hiz = pin_control.isolate ? !pin_control.drive : lbist_safe;
+  assign core_in = (pin_control.isolate ? in_update : pad_in) & {NUM_IO{!lbist_safe}};
 
 `ifndef SYNTHESIS
   logic in_reset;
   assign in_reset = !trst_n;
+
+  // pin controls against the instruction in effect
+  logic ac_test;
+  logic drive_pins;
+  logic isolate;
+
+  assign ac_test = instruction inside {IR_EXTEST_PULSE, IR_EXTEST_TRAIN};
+  assign drive_pins = ac_test || instruction inside {IR_EXTEST, IR_CLAMP};
+  assign isolate = drive_pins || instruction == IR_HIGHZ;
+
+  property p_controls_follow_instruction;
+    @(posedge tck) disable iff (in_reset)
+      pin_control.isolate == isolate && pin_control.ac_mode == ac_test &&
+      (!isolate || pin_control.drive == drive_pins);
+  endproperty
+  assert property (p_controls_follow_instruction)
+  else $error("pin controls differ from the instruction");
 
   // pulse and train timing
   property p_pulse_in_idle;
@@ -247,7 +234,7 @@ module clb_bsr
 
   // lbist safe state
   property p_safe_pins;
-    @(posedge tck) lbist_safe && !isolate |-> pad_oe == '0 && lane_tx_hiz;
+    @(posedge tck) lbist_safe && !pin_control.isolate |-> pad_oe == '0 && lane_tx_hiz;
   endproperty
   assert property (p_safe_pins)
   else $error("pins not safe during lbist");

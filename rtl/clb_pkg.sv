@@ -152,6 +152,14 @@ package clb_pkg;
     TAP_UPDATE_IR = 4'hD
   } tap_state_e;
 
+  // boundary pin controls, each a flop
+  typedef struct packed {
+    logic isolate;
+    logic drive;
+    logic ac_mode;
+    logic update_window;
+  } pin_control_t;
+
   // register access DR: {write, word address, data}
   localparam int unsigned REG_ACCESS_DR_WIDTH = 1 + WORD_ADDR_WIDTH + DATA_WIDTH;
   localparam int unsigned REG_ACCESS_STATUS_WIDTH = 2;

@@ -12,6 +12,7 @@ module clb_tap
     input  logic         bist_rst_n,
     output instruction_e instruction,
     output tap_state_e   tap_state,
+    output pin_control_t pin_control,
     input  logic         bsr_tdo,
     output logic         requester_rst_n,
     output logic         engine_req,
@@ -104,6 +105,61 @@ module clb_tap
       instruction <= ir_decoded;
     end
   end
+
+  // pin controls
+  // Drive is loaded ahead of isolate while the pins are functional and held when they return
+  // to it, so that isolate and drive never change at the same edge and no pin select passes
+  // through a wrong value.
+  logic isolate_next;
+  logic drive_next;
+  logic ac_mode_next;
+  logic isolate_q;
+  logic drive_q;
+  logic ac_mode_q;
+  logic update_window_q;
+
+  assign isolate_next = ir_decoded inside {IR_EXTEST, IR_EXTEST_PULSE, IR_EXTEST_TRAIN, IR_CLAMP,
+                                           IR_HIGHZ};
+  assign drive_next = ir_decoded inside {IR_EXTEST, IR_EXTEST_PULSE, IR_EXTEST_TRAIN, IR_CLAMP};
+  assign ac_mode_next = ir_decoded inside {IR_EXTEST_PULSE, IR_EXTEST_TRAIN};
+
+  always_ff @(negedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      isolate_q <= 1'b0;
+      ac_mode_q <= 1'b0;
+    end else if (test_logic_reset) begin
+      isolate_q <= 1'b0;
+      ac_mode_q <= 1'b0;
+    end else if (state_q == TAP_UPDATE_IR) begin
+      isolate_q <= isolate_next;
+      ac_mode_q <= ac_mode_next;
+    end
+  end
+
+  always_ff @(negedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      drive_q <= 1'b0;
+    end else if (!isolate_q) begin
+      drive_q <= drive_next;
+    end else if (state_q == TAP_UPDATE_IR && isolate_next) begin
+      drive_q <= drive_next;
+    end
+  end
+
+  // The receiver strobe is this window gated by ac_mode. The two change on opposite tck edges,
+  // so their AND cannot glitch.
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      update_window_q <= 1'b0;
+    end else begin
+      update_window_q <= state_d inside {TAP_UPDATE_DR, TAP_UPDATE_IR};
+    end
+  end
+
+  assign pin_control.isolate       = isolate_q;
+  assign pin_control.drive         = drive_q;
+  assign pin_control.ac_mode       = ac_mode_q;
+  assign pin_control.update_window = update_window_q;
 
   logic bsr_selected;
   assign bsr_selected = instruction inside {IR_EXTEST, IR_SAMPLE, IR_PRELOAD, IR_EXTEST_PULSE,
@@ -323,6 +379,16 @@ module clb_tap
   endproperty
   assert property (p_tdo_oe_in_shift)
   else $error("tdo_oe outside Shift-IR or Shift-DR");
+
+  property p_isolate_alone;
+    @(posedge tck) disable iff (in_reset) !reset_window && $changed(
+        isolate_q
+    ) |-> $stable(
+        drive_q
+    );
+  endproperty
+  assert property (p_isolate_alone)
+  else $error("isolate and drive changed at the same edge");
 
   property p_start_when_idle;
     @(posedge tck) disable iff (in_reset) access_start |-> !access_pending;

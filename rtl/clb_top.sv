@@ -97,6 +97,7 @@ module clb_top
   tap_state_e   tap_state;
   logic         bsr_tdo;
   logic         lbist_safe;
+  pin_control_t pin_control;
 
   clb_tap #(
       .IDCODE(IDCODE)
@@ -110,6 +111,7 @@ module clb_top
       .bist_rst_n     (bist_rst_n),
       .instruction    (instruction),
       .tap_state      (tap_state),
+      .pin_control    (pin_control),
       .bsr_tdo        (bsr_tdo),
       .requester_rst_n(tap_requester_rst_n),
       .engine_req     (tap_req),
@@ -128,6 +130,7 @@ module clb_top
       .tdi              (tdi),
       .instruction      (instruction),
       .tap_state        (tap_state),
+      .pin_control      (pin_control),
       .bsr_tdo          (bsr_tdo),
       .lbist_safe       (lbist_safe),
       .core_out         (core_out),
