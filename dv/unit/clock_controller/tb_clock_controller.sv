@@ -58,6 +58,9 @@ module tb_clock_controller;
     int unsigned watchdog_faults;
     int unsigned late_restarts;
     int unsigned late_answers;
+    int unsigned mid_train_stops;
+    int unsigned double_faults;
+    int unsigned discarded_requests;
 
     function void expect_true(bit condition, string what);
       checks++;
@@ -116,6 +119,182 @@ module tb_clock_controller;
   int unsigned func_half = 500;
   int unsigned bist_half = 1250;
   bit          func_running = 1'b1;
+
+  // Each case below holds the request as the engine does, until done or done_fault.
+  task automatic hold_request_until_answer(time start, output bit faulted);
+    time latest;
+    latest = start + (WATCHDOG_CYCLES + WATCHDOG_SLACK) * bist_period();
+    while (capture_done !== 1'b1 && done_fault !== 1'b1 && $time <= latest) @(posedge bist_clk);
+    faulted = done_fault === 1'b1;
+    capture_req <= 1'b0;
+  endtask
+
+  task automatic expect_no_shift_pulses(string what);
+    int unsigned rises_before;
+    #1;
+    rises_before = dom_rises;
+    @(posedge bist_clk);
+    shift_en <= 1'b1;
+    bist_cycles(4);
+    shift_en <= 1'b0;
+    bist_cycles(2);
+    log.expect_true(dom_rises == rises_before, {what, ": slow gate open"});
+  endtask
+
+  task automatic wait_for_closed_handshake(int unsigned pulses, string what);
+    time deadline;
+    deadline = $time + 16 * bist_period() + (pulses + 16) * func_period();
+    while ((capture_done !== 1'b0 || done_fault !== 1'b0 || fast_idle !== 1'b1) && $time < deadline)
+      @(posedge bist_clk);
+    bist_cycles(2);
+    log.expect_true(capture_done === 1'b0 && done_fault === 1'b0 && fast_idle === 1'b1, {
+                    what, ": handshake not closed after func_clk resumed"});
+  endtask
+
+  // func_clk stops after the first pulse of a train and resumes after the fault
+  task automatic capture_stopped_mid_train();
+    int unsigned rises_before;
+    int unsigned pulses;
+    int unsigned faults_before;
+    time         start;
+    bit          faulted;
+    enter_test_mode();
+    pulses = $urandom_range(MAX_PULSES - 1, 1);
+    pulse_count = PULSE_FIELD_WIDTH'(pulses);
+    faults_before = fault_pulses;
+    #1;
+    rises_before = dom_rises;
+    capture_rise_seen = 1'b0;
+    in_capture = 1'b1;
+    @(posedge bist_clk);
+    capture_req <= 1'b1;
+    start = $time;
+    wait (dom_rises != rises_before);
+    @(negedge func_clk);
+    func_running = 1'b0;
+    log.expect_true(dom_rises - rises_before < pulses + 1, "mid-train stop came too late");
+
+    hold_request_until_answer(start, faulted);
+    log.expect_true(faulted, "mid-train stop: no done_fault");
+    log.expect_true($time >= start + WATCHDOG_CYCLES * bist_period(),
+                    "mid-train stop: fault early");
+    bist_cycles(2);
+    log.expect_true(fault_pulses == faults_before + 1, "mid-train stop: fault_set count");
+    log.expect_true(test_ack === 1'b0, "mid-train stop: test_ack with the fault held");
+    expect_no_shift_pulses("mid-train stop");
+    log.expect_true(done_fault === 1'b1 && test_ack === 1'b0,
+                    "mid-train stop: fault not held while stopped");
+
+    // the rest of the train comes on the fast gate alone
+    capture_rise_seen = 1'b0;
+    func_running = 1'b1;
+    wait_for_closed_handshake(pulses, "mid-train stop");
+    in_capture = 1'b0;
+    log.expect_true(dom_rises - rises_before == pulses + 1, $sformatf(
+                    "mid-train stop: %0d pulses for PULSES %0d", dom_rises - rises_before, pulses));
+    log.expect_true(test_ack === 1'b1, "mid-train stop: test_ack not back after the answer");
+    log.expect_true(fault_pulses == faults_before + 1,
+                    "mid-train stop: fault_set after the answer");
+    log.mid_train_stops++;
+    log.watchdog_faults++;
+
+    capture($urandom_range(MAX_PULSES - 1, 0), 1'b0);
+    shift_burst(2);
+    leave_test_mode();
+  endtask
+
+  // no pulse after re-entry until the engine asks for one
+  task automatic expect_quiet_reentry(string what);
+    int unsigned rises_before;
+    enter_test_mode();
+    #1;
+    rises_before = dom_rises;
+    bist_cycles($urandom_range(60, 24));
+    #(8 * func_period());
+    log.expect_true(dom_rises == rises_before, {what, ": dom_clk pulse after re-entry"});
+    log.expect_true(test_ack === 1'b1 && done_fault === 1'b0, {what, ": fault still held"});
+  endtask
+
+  // A stopped func_clk holds a capture and then the mode change back to functional, so both
+  // watchdogs run, each from its own edge.
+  task automatic stuck_mode_and_capture();
+    int unsigned faults_before;
+    int unsigned done_rises_before;
+    time         start;
+    bit          faulted;
+    enter_test_mode();
+    pulse_count   = PULSE_FIELD_WIDTH'($urandom_range(MAX_PULSES - 1, 0));
+    faults_before = fault_pulses;
+    @(negedge func_clk);
+    func_running = 1'b0;
+    @(posedge bist_clk);
+    capture_req <= 1'b1;
+    start = $time;
+    hold_request_until_answer(start, faulted);
+    log.expect_true(faulted, "stuck capture: no done_fault");
+    log.expect_true($time >= start + WATCHDOG_CYCLES * bist_period(), "stuck capture: fault early");
+    bist_cycles($urandom_range(300, 1));
+
+    @(posedge bist_clk);
+    test_mode <= 1'b0;
+    start = $time;
+    #1;
+    log.expect_true(mode_open === 1'b1, "stuck mode change: mode_open low");
+    expect_fault_after(start, "stuck mode change");
+    log.expect_true(mode_open === 1'b0, "stuck mode change: mode_open high after the fault");
+    log.expect_true(fault_pulses == faults_before + 2, "stuck mode and capture: fault_set count");
+    log.expect_true(done_fault === 1'b1, "stuck mode and capture: done_fault dropped");
+    expect_no_shift_pulses("stuck mode and capture");
+
+    // the request never reached the fast side's state, so leaving test mode drops it
+    done_rises_before = done_rises;
+    func_running = 1'b1;
+    finish_leave();
+    bist_cycles(4);
+    log.expect_true(done_rises == done_rises_before, "stuck mode and capture: request served");
+    log.expect_true(done_fault === 1'b0, "stuck mode and capture: fault not released");
+    log.expect_true(mode_open === 1'b0, "stuck mode and capture: mode_open after the leave");
+    log.double_faults++;
+    log.watchdog_faults += 2;
+
+    expect_quiet_reentry("stuck mode and capture");
+    capture($urandom_range(MAX_PULSES - 1, 0), 1'b0);
+    shift_burst(2);
+    leave_test_mode();
+  endtask
+
+  // A request withdrawn before its answer, then test mode left and entered again. The engine
+  // never withdraws a request without done_fault, but the controller must drop it either way.
+  task automatic leave_with_open_request();
+    int unsigned faults_before;
+    int unsigned done_rises_before;
+    enter_test_mode();
+    pulse_count   = PULSE_FIELD_WIDTH'($urandom_range(MAX_PULSES - 1, 0));
+    faults_before = fault_pulses;
+    @(negedge func_clk);
+    func_running = 1'b0;
+    @(posedge bist_clk);
+    capture_req <= 1'b1;
+    bist_cycles($urandom_range(20, 2));
+    capture_req <= 1'b0;
+    bist_cycles($urandom_range(10, 0));
+    test_mode <= 1'b0;
+    bist_cycles($urandom_range(50, 0));
+    expect_no_shift_pulses("open request left");
+
+    done_rises_before = done_rises;
+    func_running = 1'b1;
+    finish_leave();
+    bist_cycles(4);
+    log.expect_true(done_rises == done_rises_before, "open request left: request served");
+    log.expect_true(fault_pulses == faults_before, "open request left: fault_set");
+    log.discarded_requests++;
+
+    expect_quiet_reentry("open request left");
+    capture($urandom_range(MAX_PULSES - 1, 0), 1'b0);
+    shift_burst(2);
+    leave_test_mode();
+  endtask
 
   initial begin
     func_clk = 1'b0;
@@ -187,9 +366,13 @@ module tb_clock_controller;
     end
   end
 
+  int unsigned done_rises;
+
   always @(posedge bist_clk) begin
     if (fault_set === 1'b1) fault_pulses++;
   end
+
+  always @(posedge capture_done) done_rises++;
 
   // helpers
   function automatic int unsigned bist_period();
@@ -266,9 +449,14 @@ module tb_clock_controller;
   endtask
 
   task automatic leave_test_mode();
+    bit was_active;
     @(posedge bist_clk);
+    was_active = test_ack === 1'b1;
     test_mode <= 1'b0;
+    #1;
+    if (was_active) log.expect_true(mode_open === 1'b1, "mode_open low after leaving test mode");
     finish_leave();
+    if (was_active) log.expect_true(mode_open === 1'b0, "mode_open high after the leave finished");
   endtask
 
   // Dropping test mode in the middle of a shift burst checks break before make on its own.
@@ -630,6 +818,9 @@ module tb_clock_controller;
       if (round % 4 != 0) withdrawn_capture();
       capture_on_stopped_clock(1'b0);
       capture_on_stopped_clock(1'b1);
+      capture_stopped_mid_train();
+      leave_with_open_request();
+      if (round % 2 == 1) stuck_mode_and_capture();
     end
 
     $display("captures per PULSES: %0d %0d %0d %0d", log.captures[0], log.captures[1],
@@ -638,6 +829,8 @@ module tb_clock_controller;
              log.shifts, log.mode_switches, log.functional_resets, log.test_resets);
     $display("watchdog faults %0d, restarts at the limit answered %0d of %0d", log.watchdog_faults,
              log.late_answers, log.late_restarts);
+    $display("mid-train stops %0d, stuck mode and capture %0d, open requests left %0d",
+             log.mid_train_stops, log.double_faults, log.discarded_requests);
     $display("checks %0d, errors %0d", log.checks, log.errors);
     if (log.errors != 0) $fatal(1, "TEST FAILED clock_controller");
     $display("TEST PASSED clock_controller");
