@@ -1403,6 +1403,58 @@ state described below, which is 0 under EXTEST and CLAMP.
 A PRELOAD scan followed by EXTEST or CLAMP drives the preloaded values from the
 falling edge of ``tck`` in Update-IR.
 
+Pin control timing
+~~~~~~~~~~~~~~~~~~
+
+The pin selects, ``lane_ac_mode`` and the receiver strobe come from flops,
+never from a decode of the instruction or the TAP state, so a pin does not
+glitch while the instruction or the state changes. Each pin output is a
+multiplexer whose select is one such flop, or the LBIST safe state, which is a
+single flop on ``bist_clk``. The isolating instructions are the EXTEST class,
+CLAMP and HIGHZ. An output changes only at the events listed for it, and only
+when the pin table gives it a different value there. "Test-Logic-Reset" below
+means the falling edge of ``tck`` in Test-Logic-Reset entered by TMS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - May change at
+   * - ``pad_out`` select (update stage or ``core_out``)
+     - falling edge of ``tck`` in Update-IR, Test-Logic-Reset
+   * - ``pad_out`` under an isolating instruction
+     - the select's events, falling edge of ``tck`` in Update-DR
+   * - ``pad_oe``
+     - falling edge of ``tck`` in Update-IR, Test-Logic-Reset, falling edge of
+       ``tck`` in Update-DR under the EXTEST class or CLAMP, and without an
+       isolating instruction a change of ``core_oe`` or a rising edge of
+       ``bist_clk`` that changes the LBIST safe state
+   * - ``core_in`` select (update stage or ``pad_in``)
+     - falling edge of ``tck`` in Update-IR, Test-Logic-Reset
+   * - ``core_in`` forced to 0
+     - rising edge of ``bist_clk`` that changes the LBIST safe state
+   * - ``lane_tx_hiz``
+     - falling edge of ``tck`` in Update-IR, Test-Logic-Reset, and without an
+       isolating instruction a rising edge of ``bist_clk`` that changes the
+       LBIST safe state
+   * - ``lane_tx_test_en``
+     - falling edge of ``tck`` in Update-IR, Test-Logic-Reset
+   * - ``lane_ac_mode``
+     - falling edge of ``tck`` in Update-IR, Test-Logic-Reset
+   * - ``lane_rx_init``
+     - rising edge of ``tck`` that enters or leaves Update-DR or Update-IR,
+       falling edge of ``tck`` in Update-IR
+
+``lane_tx_test_data`` changes only at falling edges of ``tck``, as given in
+`AC pulse and train`_.
+
+Asserting ``trst_n`` clears the instruction, the pin controls and every update
+stage at once, without a ``tck`` edge, so the pins take the functional rows of
+the pin table while ``trst_n`` is low. The cleared flops reach the pins in no
+defined order, so for the propagation delay of the reset ``pad_out``,
+``pad_oe``, ``core_in`` and ``lane_tx_test_en`` can show 0 and ``lane_tx_hiz``
+can show 1 before they settle. Releasing ``trst_n`` changes no pin.
+
 AC pulse and train
 ~~~~~~~~~~~~~~~~~~
 
