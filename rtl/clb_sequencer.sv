@@ -519,6 +519,20 @@ module clb_sequencer
   busy_while_open :
   assert property (@(posedge clk) disable iff (!rst_n) open_any |-> busy_q);
 
+  scan_enable_in_test_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_scan_en |-> test_active);
+
+  no_request_on_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) done_fault != '0 |-> raise == '0);
+
+  fault_ends_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_now |=> (phase_q == PHASE_DRAIN) || (phase_q == PHASE_IDLE));
+
+  fault_without_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_now && lbist && !stop_now |=> result_pending_q);
+
   compacted_unload_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       dp_ctrl.compact_valid && last_q |-> compact_run_q + 1'b1 == cfg.chain_length);
