@@ -197,8 +197,6 @@ module clb_csr
   end
 
   // address decode
-  // Each master's address is decoded before the arbiter picks one, because the payload is
-  // stable long before its request is valid and only the pick is late in the cycle.
   typedef struct packed {
     logic                        mapped;
     logic                        read_only;
@@ -244,13 +242,9 @@ module clb_csr
     return target;
   endfunction
 
-  target_t tap_target;
-  target_t apb_target;
   target_t target;
 
-  assign tap_target = decode(tap_access.addr);
-  assign apb_target = decode(apb_access.addr);
-  assign target     = tap_valid ? tap_target : apb_target;
+  assign target = decode(access.addr);
 
   // read
   logic [DATA_WIDTH-1:0] read_value;
