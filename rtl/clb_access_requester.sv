@@ -19,13 +19,20 @@ module clb_access_requester
     output access_rsp_t done_rsp,
     output logic        engine_req,
     output access_req_t engine_payload,
+    output logic        engine_flush_req,
     input  logic        engine_ack,
     input  logic        engine_armed,
+    input  logic        engine_flush_ack,
+    input  logic        engine_toggle,
     input  access_rsp_t engine_rsp
 );
 
-  localparam int unsigned SETTLE_CYCLES = 3;
-  localparam int unsigned SETTLE_WIDTH = $clog2(SETTLE_CYCLES + 1);
+  typedef enum logic [1:0] {
+    LINK_READY,
+    LINK_RECOVER,
+    LINK_FLUSH,
+    LINK_RELEASE
+  } link_e;
 
   typedef enum logic [1:0] {
     OWNER_NONE,
@@ -33,14 +40,15 @@ module clb_access_requester
     OWNER_ABANDONED
   } owner_e;
 
+  localparam logic [1:0] AGE_LATE = 2'd3;
+
   // synchronizers
-  // The acknowledge synchronizer resets to busy, so after a reset the
-  // requester waits for the real acknowledge to be low before it issues. The
-  // engine's responder resets with this requester, so that acknowledge can no
-  // longer belong to a request from before the reset.
+  // The acknowledge synchronizer resets to busy. None of them is trusted
+  // until a flush has closed after this side's reset.
   logic ack_sync;
   logic armed_sync;
-  logic armed_rst_n;
+  logic flush_ack_sync;
+  logic toggle_sync;
   logic reset_flag;
 
   clb_sync #(
@@ -52,119 +60,183 @@ module clb_access_requester
       .q    (ack_sync)
   );
 
-  // cleared by both resets, so an armed value from before either is never seen
-  assign armed_rst_n = rst_n & bist_rst_n;
-
   clb_sync u_armed_sync (
       .clk  (clk),
-      .rst_n(armed_rst_n),
+      .rst_n(rst_n),
       .d    (engine_armed),
       .q    (armed_sync)
   );
 
-  clb_sync u_reset_flag_sync (
+  clb_sync u_flush_ack_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (engine_flush_ack),
+      .q    (flush_ack_sync)
+  );
+
+  clb_sync u_toggle_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (engine_toggle),
+      .q    (toggle_sync)
+  );
+
+  clb_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_reset_flag_sync (
       .clk  (clk),
       .rst_n(rst_n),
       .d    (reset_flag),
       .q    (engine_in_reset)
   );
 
+  // link state
+  // A flush follows every reset of this side and every engine reset seen
+  // through the flag. The flag is cleared while the request is low and the
+  // flush request is about to rise, so an engine reset before that edge is
+  // covered by the flush and one after it sets the flag again.
+  link_e link_state;
+  link_e link_next;
+  logic  link_ready;
+
+  always_comb begin
+    link_next = link_state;
+    unique case (link_state)
+      LINK_READY: begin
+        if (engine_in_reset && !engine_req && !ack_sync) begin
+          link_next = LINK_RECOVER;
+        end
+      end
+      LINK_RECOVER: begin
+        if (!engine_in_reset) begin
+          link_next = LINK_FLUSH;
+        end
+      end
+      LINK_FLUSH: begin
+        if (flush_ack_sync) begin
+          link_next = LINK_RELEASE;
+        end
+      end
+      LINK_RELEASE: begin
+        if (!flush_ack_sync) begin
+          link_next = LINK_READY;
+        end
+      end
+      default: link_next = LINK_FLUSH;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_state       <= LINK_FLUSH;
+      engine_flush_req <= 1'b1;
+    end else begin
+      link_state       <= link_next;
+      engine_flush_req <= link_next == LINK_FLUSH;
+    end
+  end
+
+  assign link_ready = link_state == LINK_READY;
+
   // engine reset flag
-  // Set by any engine reset pulse however short. It is released only once the
-  // engine has been seen armed with the request and acknowledge both low, so
-  // no request from before the reset can be taken afterwards.
+  // The one flop on this side that bist_rst_n reaches. It is set however
+  // short the pulse and is read only through its synchronizer.
   always_ff @(posedge clk or negedge bist_rst_n) begin
     if (!bist_rst_n) begin
       reset_flag <= 1'b1;
-    end else if (!engine_req && !ack_sync && armed_sync) begin
+    end else if (link_state == LINK_RECOVER) begin
       reset_flag <= 1'b0;
     end
   end
 
-  // engine reset seen since the access was taken
-  // An access taken while the engine recovers from an earlier reset waits for
-  // it. Only a reset that is still asserted at the take, or that comes later,
-  // ends the access with an error.
-  logic                    take;
-  logic                    reset_event;
-  logic                    reset_event_sync;
-  logic [SETTLE_WIDTH-1:0] settle_count;
-  logic                    settled;
-
-  always_ff @(posedge clk or negedge bist_rst_n) begin
-    if (!bist_rst_n) begin
-      reset_event <= 1'b1;
-    end else if (take) begin
-      reset_event <= 1'b0;
-    end
-  end
-
-  clb_sync u_reset_event_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (reset_event),
-      .q    (reset_event_sync)
-  );
-
-  // the synchronized event still shows the value from before the take until
-  // it has passed every synchronizer stage
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_count <= '0;
-    end else if (take) begin
-      settle_count <= '0;
-    end else if (!settled) begin
-      settle_count <= settle_count + 1'b1;
-    end
-  end
-
-  assign settled = settle_count == SETTLE_WIDTH'(SETTLE_CYCLES);
-
   // handshake control
-  owner_e      owner;
-  logic        issued;
-  logic        queued;
-  logic        failed;
-  logic        complete;
-  logic        can_issue;
-  logic        issue_access;
-  access_req_t next_payload;
+  owner_e            owner;
+  logic              take;
+  logic              issued;
+  logic              queued;
+  logic              complete;
+  logic              cut;
+  logic              can_issue;
+  logic              issue_access;
+  logic        [1:0] access_age;
+  logic              expected_toggle;
+  logic              orphan;
+  logic              orphan_late;
+  logic              resolve;
+  logic              in_reset_q;
+  logic              late_reset;
+  logic              failed;
+  access_req_t       next_payload;
 
   assign take = start && !pending;
   assign issued = engine_req && owner == OWNER_ACCESS;
   assign queued = pending && !issued;
-  assign failed = pending && ((settled && reset_event_sync) || (issued && engine_in_reset));
-  // An engine reset clears armed_sync at once, so an acknowledge whose reset
-  // event is still in its synchronizer can never complete the access.
-  assign complete = engine_req && ack_sync && armed_sync && (owner != OWNER_ACCESS || settled);
-  assign can_issue = !engine_req && !ack_sync && armed_sync && !engine_in_reset;
-  assign issue_access = can_issue && (queued || take) && !abandon && !failed;
+
+  // An acknowledge seen no later than the reset flag completes the access with
+  // its response. Without it the flag cuts the request.
+  assign complete = engine_req && ack_sync;
+  assign cut = engine_req && engine_in_reset && !ack_sync;
+  assign can_issue = link_ready && !engine_in_reset && !engine_req && !ack_sync && armed_sync;
+  assign issue_access = can_issue && (queued || take) && !abandon;
+
+  // engine reset during an access
+  // A flag that rises later than the flag of a reset from before the take can
+  // arrive ends the access with an error. A request it cuts is resolved once
+  // the engine is in reset, where its serve toggle is stable: a served one also
+  // ends with an error. Any other may have been issued to an engine already in
+  // reset, was never served, and is issued again after the flush.
+  assign late_reset = engine_in_reset && !in_reset_q && access_age == AGE_LATE;
+  assign resolve = orphan && link_state == LINK_RECOVER;
+  assign failed = (resolve && (toggle_sync != expected_toggle || orphan_late)) ||
+      (queued && !orphan && late_reset);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      engine_req <= 1'b0;
-      owner      <= OWNER_NONE;
-      pending    <= 1'b0;
+      engine_req      <= 1'b0;
+      owner           <= OWNER_NONE;
+      pending         <= 1'b0;
+      access_age      <= '0;
+      expected_toggle <= 1'b0;
+      orphan          <= 1'b0;
+      orphan_late     <= 1'b0;
+      in_reset_q      <= 1'b1;
     end else begin
-      if (engine_req && engine_in_reset) begin
-        engine_req <= 1'b0;
-        owner      <= OWNER_NONE;
-      end else if (complete) begin
+      in_reset_q <= engine_in_reset;
+
+      if (complete || cut) begin
         engine_req <= 1'b0;
         owner      <= OWNER_NONE;
       end else if (issue_access) begin
         engine_req <= 1'b1;
         owner      <= OWNER_ACCESS;
-      end else if (issued && (abandon || failed)) begin
+      end else if (issued && abandon) begin
         owner <= OWNER_ABANDONED;
       end
 
-      if (done) begin
-        pending <= 1'b0;
-      end else if (abandon) begin
+      if (take) begin
+        access_age <= '0;
+      end else if (pending && access_age != AGE_LATE) begin
+        access_age <= access_age + 1'b1;
+      end
+
+      // the flush clears the engine's toggle
+      if (complete) begin
+        expected_toggle <= !expected_toggle;
+      end else if (link_state == LINK_RECOVER && link_next == LINK_FLUSH) begin
+        expected_toggle <= 1'b0;
+      end
+
+      if (done || abandon) begin
         pending <= 1'b0;
       end else if (take) begin
         pending <= 1'b1;
+      end
+
+      if (done || abandon || resolve) begin
+        orphan <= 1'b0;
+      end else if (cut && issued) begin
+        orphan      <= 1'b1;
+        orphan_late <= late_reset;
       end
     end
   end
@@ -181,59 +253,58 @@ module clb_access_requester
     end
   end
 
-  // payloads
-  // Only the write bit is reset. Address and data keep their values, so the
-  // engine never sees a mixture of two payloads.
+  // payload holding flops
+  // No reset clears them and they load only in the cycle the request rises,
+  // so a request still in the engine's synchronizer after a reset of this
+  // side is never served with a new or reset payload.
   if (PAYLOAD_HELD) begin : g_held_payload
     assign next_payload = start_payload;
-  end else begin : g_queued_payload
-    access_req_t queued_payload;
+  end else begin : g_update_stage
+    access_req_t update_payload;
 
     always_ff @(posedge clk) begin
       if (take) begin
-        queued_payload <= start_payload;
+        update_payload <= start_payload;
       end
     end
 
-    assign next_payload = take ? start_payload : queued_payload;
-  end
-
-  logic                        payload_write;
-  word_addr_t                  payload_addr;
-  logic       [DATA_WIDTH-1:0] payload_wdata;
-  logic       [STRB_WIDTH-1:0] payload_wstrb;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      payload_write <= 1'b0;
-    end else if (issue_access) begin
-      payload_write <= next_payload.write;
-    end
+    assign next_payload = take ? start_payload : update_payload;
   end
 
   always_ff @(posedge clk) begin
     if (issue_access) begin
-      payload_addr  <= next_payload.addr;
-      payload_wdata <= next_payload.wdata;
-      payload_wstrb <= next_payload.wstrb;
+      engine_payload <= next_payload;
     end
   end
 
-  assign engine_payload = '{
-          write: payload_write,
-          addr: payload_addr,
-          wdata: payload_wdata,
-          wstrb: payload_wstrb
-      };
-
 `ifndef SYNTHESIS
   logic drop_allowed;
+  logic payload_released;
 
   assign drop_allowed = ack_sync || engine_in_reset;
+  assign payload_released = complete || (link_state == LINK_FLUSH && flush_ack_sync);
 
-  a_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) engine_req |=> $stable(engine_payload))
-  else $error("payload changed while the request is high");
+  // held from the cycle after the load, and deliberately not disabled by
+  // this side's reset
+  property p_payload_held;
+    @(posedge clk) issue_access ##1 1'b1 |=> $stable(
+        engine_payload
+    ) until payload_released;
+  endproperty
+
+  a_payload_held :
+  assert property (p_payload_held)
+  else $error("payload changed before its acknowledge or flush acknowledge");
+
+  a_response_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) link_ready && ack_sync |=> $stable(
+      engine_rsp
+  ))
+  else $error("response changed under the synchronized acknowledge");
+
+  a_request_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_req |-> link_ready)
+  else $error("request high outside the ready link state");
 
   a_issue_on_idle_ack :
   assert property (@(posedge clk) disable iff (!rst_n) !engine_req && !can_issue |=> !engine_req)

@@ -8,8 +8,11 @@ module clb_access_responder
     /* verilator lint_on SYNCASYNCNET */
     input  logic        req,
     input  access_req_t payload,
+    input  logic        flush_req,
     output logic        ack,
     output logic        armed,
+    output logic        flush_ack,
+    output logic        serve_toggle,
     output access_rsp_t rsp,
     output logic        valid,
     output access_req_t valid_payload,
@@ -17,10 +20,11 @@ module clb_access_responder
     input  access_rsp_t serve_rsp
 );
 
-  // request synchronizer
-  // It resets to high so that a request left high across a reset of either
-  // side is never taken before the requester has dropped it once.
+  // synchronizers
+  // The request synchronizer resets to high, so a request left high across an
+  // engine reset is never taken before the requester has dropped it once.
   logic req_sync;
+  logic flush_sync;
 
   clb_sync #(
       .RESET_VALUE(1'b1)
@@ -31,13 +35,34 @@ module clb_access_responder
       .q    (req_sync)
   );
 
-  // arm and acknowledge
+  clb_sync u_flush_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (flush_req),
+      .q    (flush_sync)
+  );
+
+  // flush, arm and acknowledge
+  // After an engine reset the responder arms only once the requester has run
+  // a flush, because the requester may still trust an armed state from before
+  // the reset until it has seen the reset flag.
+  logic flush_seen;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed <= 1'b0;
-      ack   <= 1'b0;
+      flush_seen <= 1'b0;
+      flush_ack  <= 1'b0;
+      armed      <= 1'b0;
+      ack        <= 1'b0;
+    end else if (flush_sync) begin
+      flush_seen <= 1'b1;
+      flush_ack  <= 1'b1;
+      armed      <= 1'b0;
+      ack        <= 1'b0;
     end else begin
-      if (!req_sync) begin
+      flush_ack <= 1'b0;
+
+      if (flush_seen && !flush_ack && !req_sync) begin
         armed <= 1'b1;
       end
 
@@ -56,7 +81,18 @@ module clb_access_responder
     end
   end
 
-  assign valid         = armed && req_sync && !ack;
+  // serve toggle
+  // Cleared by the flush and not by the engine reset, so after an engine
+  // reset the requester can tell whether its last request was served.
+  always_ff @(posedge clk) begin
+    if (flush_sync) begin
+      serve_toggle <= 1'b0;
+    end else if (serve) begin
+      serve_toggle <= !serve_toggle;
+    end
+  end
+
+  assign valid         = armed && req_sync && !ack && !flush_sync;
   assign valid_payload = payload;
 
 `ifndef SYNTHESIS
@@ -69,12 +105,20 @@ module clb_access_responder
   else $error("acknowledge raised without a serve");
 
   a_ack_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ack && req_sync |=> ack)
+  assert property (@(posedge clk) disable iff (!rst_n) ack && req_sync && !flush_sync |=> ack)
   else $error("acknowledge dropped while the request is high");
 
-  a_valid_needs_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) valid |-> armed)
-  else $error("request valid before the responder is armed");
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !serve |=> valid || flush_sync)
+  else $error("valid request withdrawn without a flush");
+
+  a_flush_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_sync |=> !armed && !ack && flush_ack)
+  else $error("flush did not clear the responder");
+
+  a_armed_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) !armed && (flush_ack || !flush_seen) |=> !armed)
+  else $error("responder armed before the flush closed");
 `endif
 
 endmodule

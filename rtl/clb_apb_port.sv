@@ -27,8 +27,11 @@ module clb_apb_port
     input  logic                             bist_rst_n,
     output logic                             engine_req,
     output access_req_t                      engine_payload,
+    output logic                             engine_flush_req,
     input  logic                             engine_ack,
     input  logic                             engine_armed,
+    input  logic                             engine_flush_ack,
+    input  logic                             engine_toggle,
     input  access_rsp_t                      engine_rsp
 );
 
@@ -76,21 +79,24 @@ module clb_apb_port
   clb_access_requester #(
       .PAYLOAD_HELD(1'b1)
   ) u_requester (
-      .clk            (pclk),
-      .rst_n          (rst_n),
-      .bist_rst_n     (bist_rst_n),
-      .start          (begin_transfer),
-      .start_payload  (start_payload),
-      .abandon        (abandon),
-      .pending        (pending),
-      .engine_in_reset(engine_in_reset),
-      .done           (done),
-      .done_rsp       (done_rsp),
-      .engine_req     (engine_req),
-      .engine_payload (engine_payload),
-      .engine_ack     (engine_ack),
-      .engine_armed   (engine_armed),
-      .engine_rsp     (engine_rsp)
+      .clk             (pclk),
+      .rst_n           (rst_n),
+      .bist_rst_n      (bist_rst_n),
+      .start           (begin_transfer),
+      .start_payload   (start_payload),
+      .abandon         (abandon),
+      .pending         (pending),
+      .engine_in_reset (engine_in_reset),
+      .done            (done),
+      .done_rsp        (done_rsp),
+      .engine_req      (engine_req),
+      .engine_payload  (engine_payload),
+      .engine_flush_req(engine_flush_req),
+      .engine_ack      (engine_ack),
+      .engine_armed    (engine_armed),
+      .engine_flush_ack(engine_flush_ack),
+      .engine_toggle   (engine_toggle),
+      .engine_rsp      (engine_rsp)
   );
 
   // transfer timer, counting the setup cycle as cycle 1

@@ -13,11 +13,13 @@ module clb_tap
     output instruction_e instruction,
     output tap_state_e   tap_state,
     input  logic         bsr_tdo,
-    output logic         requester_rst_n,
     output logic         engine_req,
     output access_req_t  engine_payload,
+    output logic         engine_flush_req,
     input  logic         engine_ack,
     input  logic         engine_armed,
+    input  logic         engine_flush_ack,
+    input  logic         engine_toggle,
     input  access_rsp_t  engine_rsp
 );
 
@@ -191,11 +193,13 @@ module clb_tap
   assign access_payload.wstrb = '1;
 
   // crossing into the engine
-  // Test-Logic-Reset resets the requester and the engine's responder as
-  // trst_n does. The flag is a register, so the reset never glitches, and it
-  // trails the controller by one tck so that a reset that began without an
-  // edge still acts on a clock edge before it is released.
+  // Test-Logic-Reset resets the requester as trst_n does, and the requester
+  // then flushes its responder in the engine. The flag is a register, so the
+  // reset never glitches, and it trails the controller by one tck so that a
+  // reset that began without an edge still acts on a clock edge before it is
+  // released.
   logic test_logic_reset_q;
+  logic requester_rst_n;
 
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
@@ -208,21 +212,24 @@ module clb_tap
   assign requester_rst_n = trst_n && !test_logic_reset_q;
 
   clb_access_requester u_requester (
-      .clk            (tck),
-      .rst_n          (requester_rst_n),
-      .bist_rst_n     (bist_rst_n),
-      .start          (access_start),
-      .start_payload  (access_payload),
-      .abandon        (1'b0),
-      .pending        (access_pending),
-      .engine_in_reset(engine_in_reset),
-      .done           (access_done),
-      .done_rsp       (access_rsp),
-      .engine_req     (engine_req),
-      .engine_payload (engine_payload),
-      .engine_ack     (engine_ack),
-      .engine_armed   (engine_armed),
-      .engine_rsp     (engine_rsp)
+      .clk             (tck),
+      .rst_n           (requester_rst_n),
+      .bist_rst_n      (bist_rst_n),
+      .start           (access_start),
+      .start_payload   (access_payload),
+      .abandon         (1'b0),
+      .pending         (access_pending),
+      .engine_in_reset (engine_in_reset),
+      .done            (access_done),
+      .done_rsp        (access_rsp),
+      .engine_req      (engine_req),
+      .engine_payload  (engine_payload),
+      .engine_flush_req(engine_flush_req),
+      .engine_ack      (engine_ack),
+      .engine_armed    (engine_armed),
+      .engine_flush_ack(engine_flush_ack),
+      .engine_toggle   (engine_toggle),
+      .engine_rsp      (engine_rsp)
   );
 
   // the requester already ends an access with an error while the engine is in
