@@ -12,17 +12,21 @@ module clb_csr
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                tap_rst_n,
     input  logic                                tap_req,
     input  access_req_t                         tap_payload,
+    input  logic                                tap_flush_req,
     output logic                                tap_ack,
     output logic                                tap_armed,
+    output logic                                tap_flush_ack,
+    output logic                                tap_serve_toggle,
     output access_rsp_t                         tap_rsp,
-    input  logic                                apb_rst_n,
     input  logic                                apb_req,
     input  access_req_t                         apb_payload,
+    input  logic                                apb_flush_req,
     output logic                                apb_ack,
     output logic                                apb_armed,
+    output logic                                apb_flush_ack,
+    output logic                                apb_serve_toggle,
     output access_rsp_t                         apb_rsp,
     output config_t                             cfg,
     output logic              [ NUM_CHAINS-1:0] static_mask,
@@ -55,29 +59,6 @@ module clb_csr
     ID_CHAINS_FIELD_WIDTH'(MAX_CHAIN_LENGTH), ID_CHAINS_FIELD_WIDTH'(NUM_CHAINS)
   };
 
-  // responder resets
-  // Each responder also resets with its own master, so that no request or
-  // acknowledge from before that master's reset outlives it.
-  logic tap_responder_rst_in_n;
-  logic tap_responder_rst_n;
-  logic apb_responder_rst_in_n;
-  logic apb_responder_rst_n;
-
-  assign tap_responder_rst_in_n = rst_n && tap_rst_n;
-  assign apb_responder_rst_in_n = rst_n && apb_rst_n;
-
-  clb_reset_sync u_tap_responder_reset_sync (
-      .clk      (clk),
-      .rst_n_in (tap_responder_rst_in_n),
-      .rst_n_out(tap_responder_rst_n)
-  );
-
-  clb_reset_sync u_apb_responder_reset_sync (
-      .clk      (clk),
-      .rst_n_in (apb_responder_rst_in_n),
-      .rst_n_out(apb_responder_rst_n)
-  );
-
   // responders
   logic        tap_valid;
   logic        tap_serve;
@@ -89,11 +70,14 @@ module clb_csr
 
   clb_access_responder u_tap_responder (
       .clk          (clk),
-      .rst_n        (tap_responder_rst_n),
+      .rst_n        (rst_n),
       .req          (tap_req),
       .payload      (tap_payload),
+      .flush_req    (tap_flush_req),
       .ack          (tap_ack),
       .armed        (tap_armed),
+      .flush_ack    (tap_flush_ack),
+      .serve_toggle (tap_serve_toggle),
       .rsp          (tap_rsp),
       .valid        (tap_valid),
       .valid_payload(tap_access),
@@ -103,11 +87,14 @@ module clb_csr
 
   clb_access_responder u_apb_responder (
       .clk          (clk),
-      .rst_n        (apb_responder_rst_n),
+      .rst_n        (rst_n),
       .req          (apb_req),
       .payload      (apb_payload),
+      .flush_req    (apb_flush_req),
       .ack          (apb_ack),
       .armed        (apb_armed),
+      .flush_ack    (apb_flush_ack),
+      .serve_toggle (apb_serve_toggle),
       .rsp          (apb_rsp),
       .valid        (apb_valid),
       .valid_payload(apb_access),
@@ -467,8 +454,8 @@ module clb_csr
   else $error("apb served ahead of a waiting tap access");
 
   a_apb_next :
-  assert property (@(posedge clk) disable iff (!apb_responder_rst_n)
-      tap_valid && apb_valid |=> apb_serve)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tap_valid && apb_valid |=> apb_serve || !apb_valid)
   else $error("apb access not served in the cycle after the tap access");
 
   a_start_when_idle :

@@ -80,16 +80,21 @@ module clb_top
   );
 
   // register access crossings
-  logic        tap_requester_rst_n;
   logic        tap_req;
   access_req_t tap_req_payload;
+  logic        tap_flush_req;
   logic        tap_ack;
   logic        tap_armed;
+  logic        tap_flush_ack;
+  logic        tap_serve_toggle;
   access_rsp_t tap_rsp;
   logic        apb_req;
   access_req_t apb_req_payload;
+  logic        apb_flush_req;
   logic        apb_ack;
   logic        apb_armed;
+  logic        apb_flush_ack;
+  logic        apb_serve_toggle;
   access_rsp_t apb_rsp;
 
   // tap and boundary register
@@ -101,22 +106,24 @@ module clb_top
   clb_tap #(
       .IDCODE(IDCODE)
   ) u_tap (
-      .tck            (tck),
-      .trst_n         (trst_n),
-      .tms            (tms),
-      .tdi            (tdi),
-      .tdo            (tdo),
-      .tdo_oe         (tdo_oe),
-      .bist_rst_n     (bist_rst_n),
-      .instruction    (instruction),
-      .tap_state      (tap_state),
-      .bsr_tdo        (bsr_tdo),
-      .requester_rst_n(tap_requester_rst_n),
-      .engine_req     (tap_req),
-      .engine_payload (tap_req_payload),
-      .engine_ack     (tap_ack),
-      .engine_armed   (tap_armed),
-      .engine_rsp     (tap_rsp)
+      .tck             (tck),
+      .trst_n          (trst_n),
+      .tms             (tms),
+      .tdi             (tdi),
+      .tdo             (tdo),
+      .tdo_oe          (tdo_oe),
+      .bist_rst_n      (bist_rst_n),
+      .instruction     (instruction),
+      .tap_state       (tap_state),
+      .bsr_tdo         (bsr_tdo),
+      .engine_req      (tap_req),
+      .engine_payload  (tap_req_payload),
+      .engine_flush_req(tap_flush_req),
+      .engine_ack      (tap_ack),
+      .engine_armed    (tap_armed),
+      .engine_flush_ack(tap_flush_ack),
+      .engine_toggle   (tap_serve_toggle),
+      .engine_rsp      (tap_rsp)
   );
 
   clb_bsr #(
@@ -149,26 +156,29 @@ module clb_top
   logic irq_status;
 
   clb_apb_port u_apb_port (
-      .pclk          (pclk),
-      .rst_n         (apb_rst_n),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .pprot         (pprot),
-      .prdata        (prdata),
-      .pready        (pready),
-      .pslverr       (pslverr),
-      .irq           (irq),
-      .irq_status    (irq_status),
-      .bist_rst_n    (bist_rst_n),
-      .engine_req    (apb_req),
-      .engine_payload(apb_req_payload),
-      .engine_ack    (apb_ack),
-      .engine_armed  (apb_armed),
-      .engine_rsp    (apb_rsp)
+      .pclk            (pclk),
+      .rst_n           (apb_rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .irq             (irq),
+      .irq_status      (irq_status),
+      .bist_rst_n      (bist_rst_n),
+      .engine_req      (apb_req),
+      .engine_payload  (apb_req_payload),
+      .engine_flush_req(apb_flush_req),
+      .engine_ack      (apb_ack),
+      .engine_armed    (apb_armed),
+      .engine_flush_ack(apb_flush_ack),
+      .engine_toggle   (apb_serve_toggle),
+      .engine_rsp      (apb_rsp)
   );
 
   // register file
@@ -188,32 +198,36 @@ module clb_top
       .NUM_LANES   (NUM_LANES),
       .NUM_IO      (NUM_IO)
   ) u_csr (
-      .clk            (bist_clk),
-      .rst_n          (engine_rst_n),
-      .tap_rst_n      (tap_requester_rst_n),
-      .tap_req        (tap_req),
-      .tap_payload    (tap_req_payload),
-      .tap_ack        (tap_ack),
-      .tap_armed      (tap_armed),
-      .tap_rsp        (tap_rsp),
-      .apb_rst_n      (apb_rst_n),
-      .apb_req        (apb_req),
-      .apb_payload    (apb_req_payload),
-      .apb_ack        (apb_ack),
-      .apb_armed      (apb_armed),
-      .apb_rsp        (apb_rsp),
-      .cfg            (cfg),
-      .static_mask    (static_mask),
-      .cmd_start      (cmd_start),
-      .cmd_stop       (cmd_stop),
-      .seq_status     (seq_status),
-      .signature      (signature),
-      .test_active    (test_active),
-      .clock_fault_set(clock_fault_set),
-      .irq_status     (irq_status),
-      .lbist_safe     (lbist_safe),
-      .bist_done      (bist_done),
-      .bist_pass      (bist_pass)
+      .clk             (bist_clk),
+      .rst_n           (engine_rst_n),
+      .tap_req         (tap_req),
+      .tap_payload     (tap_req_payload),
+      .tap_flush_req   (tap_flush_req),
+      .tap_ack         (tap_ack),
+      .tap_armed       (tap_armed),
+      .tap_flush_ack   (tap_flush_ack),
+      .tap_serve_toggle(tap_serve_toggle),
+      .tap_rsp         (tap_rsp),
+      .apb_req         (apb_req),
+      .apb_payload     (apb_req_payload),
+      .apb_flush_req   (apb_flush_req),
+      .apb_ack         (apb_ack),
+      .apb_armed       (apb_armed),
+      .apb_flush_ack   (apb_flush_ack),
+      .apb_serve_toggle(apb_serve_toggle),
+      .apb_rsp         (apb_rsp),
+      .cfg             (cfg),
+      .static_mask     (static_mask),
+      .cmd_start       (cmd_start),
+      .cmd_stop        (cmd_stop),
+      .seq_status      (seq_status),
+      .signature       (signature),
+      .test_active     (test_active),
+      .clock_fault_set (clock_fault_set),
+      .irq_status      (irq_status),
+      .lbist_safe      (lbist_safe),
+      .bist_done       (bist_done),
+      .bist_pass       (bist_pass)
   );
 
   // sequencer
