@@ -686,28 +686,23 @@ responds, then is high for one cycle with PRDATA and PSLVERR. PPROT is ignored.
 PSTRB is used on writes and ignored on reads.
 
 The transfer ends with PSLVERR for every refused write, for an unmapped
-address, when ``bist_rst_n`` is low at PSEL or is asserted before the engine has
-answered, and when the engine has not responded within 256 ``pclk`` cycles.
-Counting the first cycle with PSEL high as cycle 1, PREADY is high no later
-than cycle 256. A stopped ``bist_clk`` therefore never stalls the bus. A
-transfer that starts while the engine is still leaving reset (``bist_rst_n``
-already high) waits for it and then completes normally. A reset that lands
-after the engine has answered, within the last three ``pclk`` cycles before
-PREADY, can still give a response without error, because the answer was
-taken before the reset. A write is never applied after the engine reset that
-ended it.
+address, when the engine has not responded within 256 ``pclk`` cycles, and when
+an engine reset ends it as `Resets in mid-access`_ sets out. Counting the first
+cycle with PSEL high as cycle 1, PREADY is high no later than cycle 256, also
+when the transfer has waited for the engine to leave reset. A stopped
+``bist_clk`` therefore never stalls the bus.
 
 With ``pclk`` at 250 MHz and ``bist_clk`` at 400 MHz, an isolated access has
 PREADY high no later than cycle 10, and each of a stream of back-to-back
 accesses no later than cycle 14 of its own transfer. These bounds hold for every
-synchronizer latency of `Clock domain crossings`_. They do not apply to the
-first transfer after ``presetn`` or ``bist_rst_n``, which also waits until the
-engine has armed again (about 20 ``pclk`` cycles after ``bist_rst_n``).
+synchronizer latency of `Clock domain crossings`_ once the flush that follows a
+reset has closed. The first transfer after a reset has its own bound, given in
+`First access after a reset`_.
 
-A write that timed out or was ended by an engine reset may still be applied
-once by the engine. It is never applied twice. A transfer that follows a
-timed-out transfer waits until the engine has answered or reset, so it never
-takes the late response of the previous one.
+A write that timed out may still be applied once by the engine. It is never
+applied twice. A transfer that follows a timed-out transfer waits until the
+engine has answered or reset, so it never takes the late response of the
+previous one.
 
 TAP
 ---
@@ -793,50 +788,172 @@ Update-DR starts an access with the shifted fields when no access is pending.
 The access has completed when at least 4 ``tck`` periods plus 6 ``bist_clk``
 periods have passed after the rising edge of ``tck`` that leaves Update-DR. At
 50 MHz TCK and 400 MHz ``bist_clk``, a host that spends 4 TCK cycles in
-Run-Test/Idle between Update-DR and Capture-DR finds the access completed. A
-stopped ``bist_clk`` leaves the access PENDING until the engine is reset, and an
-engine reset ends it with ERROR.
+Run-Test/Idle between Update-DR and Capture-DR finds the access completed. This
+holds once the flush that follows a reset has closed, and the first access
+after a reset has the bound of `First access after a reset`_. A stopped
+``bist_clk`` leaves the access PENDING until the engine is reset, and the engine
+reset then ends it with ERROR.
 
-Test-Logic-Reset, entered by TMS or by ``trst_n``, drops a pending request. An
-access in flight at that moment may or may not be applied, and is applied at
-most once. The next access after Test-Logic-Reset waits until the engine has
-armed again.
+Test-Logic-Reset, entered by TMS or by ``trst_n``, drops a pending access with
+the outcome that `Resets in mid-access`_ gives, and the next access waits for
+the flush.
 
 Clock domain crossings
 ----------------------
 
-Each master presents a request to the engine as a four-phase level handshake,
-with the address, data and strobes held while the request is high. Every data
-synchronizer is two flops, and its simulation model adds a random third cycle
-when the plusarg ``+clb_sync_random`` is given. The engine side of each
-handshake (its responder) is reset by ``bist_rst_n`` and also by the reset of
-its own master. That reset is ``presetn`` for the APB port, and ``trst_n`` or
-the Test-Logic-Reset state for the TAP. It is asserted asynchronously and
-released on ``bist_clk`` through a two-flop reset synchronizer. The rules that
-keep a request from being lost or applied twice across any single reset are:
+Each master reaches the engine through a requester on its own clock and a
+responder in the engine. The requester presents each access as a four-phase
+level handshake. The write bit, address, data and strobes come from holding
+flops that no reset clears and that load only in the cycle the request rises,
+so they are stable while the request is high and after a reset of the
+requester until its flush has been acknowledged. Every data synchronizer is two
+flops, and its simulation model adds a random third cycle when the plusarg
+``+clb_sync_random`` is given.
 
-* A responder executes a request only after it has seen that request low
-  since its own reset. Its request synchronizer resets to high, and its
-  acknowledge and armed flags reset to low.
-* The responder reports that it has seen the request low (armed) to the
-  requester. A requester starts an access only when the acknowledge is low,
-  the engine is armed and no engine reset is pending. Its armed synchronizer
-  is cleared by its own reset and by ``bist_rst_n``, so after either reset it
-  waits until the responder has armed again.
-* A request that the master's reset drops has either been executed once
-  before the responder reset or is never executed. No acknowledge from before
-  the reset can reach the requester after it, so the first access after a
-  master reset is executed normally.
-* ``bist_rst_n`` sets a flag in each requester asynchronously, however short
-  the pulse. The flag is synchronized before use. It is cleared only after the
-  requester has dropped its request and seen the acknowledge low and the engine
-  armed again. An access in flight when the flag sets ends with an error and is
-  not retried, even when the engine has already acknowledged it.
-* The engine's read data and error response registers are not reset, so a
-  response that has been acknowledged stays stable.
-* A requester that gives up on an access (timeout) keeps its request, address
-  and data until the engine acknowledges or resets, discards that response and
-  completes the return to zero before the next access.
+The responder serves a request when it is armed, that is when it has seen the
+request low since its last flush. It serves it once, answers with an
+acknowledge, and drops the acknowledge when the request falls. The requester
+issues a request only when the acknowledge is low, the engine is armed and its
+flush has closed. The response register (error and read data) has no reset and
+changes only when a request is served, so a response stays stable from its
+acknowledge until the next request of the same master. Each master has its own
+responder and response register.
+
+Reset reach
+~~~~~~~~~~~
+
+A reset clears asynchronously only the flops of its own domain. It reaches the
+other domains through one synchronized signal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Flops it clears or sets
+     - Seen by the engine or the requesters as
+   * - ``presetn``
+     - the APB port and its requester, through the port's reset synchronizer
+     - the APB flush request, which the reset raises
+   * - ``trst_n`` and Test-Logic-Reset
+     - the TAP controller, instruction and data registers and the TAP requester
+     - the TAP flush request, which the reset raises
+   * - ``bist_rst_n``
+     - every engine flop through the engine reset synchronizer, and the
+       engine-reset flag of each requester (set)
+     - the engine-reset flag, read through a synchronizer
+
+``presetn``, ``trst_n`` and Test-Logic-Reset clear no engine flop, so a write is
+applied to every bit of its register in one ``bist_clk`` cycle or not at all.
+The engine-reset flag is the only requester flop that ``bist_rst_n`` reaches.
+
+Flush
+~~~~~
+
+A requester runs a flush after its own reset and after it has seen the
+engine-reset flag, and issues nothing before the flush has closed:
+
+#. The requester raises its flush request. A reset of the requester raises it
+   asynchronously and holds it while the reset lasts.
+#. The responder synchronizes it, clears its acknowledge and armed state
+   synchronously, ignores the access request and answers with a flush
+   acknowledge.
+#. The requester drops the flush request, and the responder drops the flush
+   acknowledge.
+#. The flush has closed when the requester sees the flush acknowledge low. The
+   responder arms again once it sees both the flush request and the access
+   request low.
+
+After an engine reset the responder's request synchronizer reads high and the
+responder stays unarmed until a flush has run, so no request issued before the
+requester saw the flag is served after the reset. The engine-reset flag is set
+by ``bist_rst_n`` however short the pulse. The requester clears it once its
+request and the acknowledge are low, waits until the flag reads clear, and then
+raises its flush request. A ``bist_rst_n`` pulse after that sets the flag again
+and gives a second flush.
+
+Resets in mid-access
+~~~~~~~~~~~~~~~~~~~~
+
+An access is taken at the rising clock edge of its master that ends the APB
+setup phase or leaves Update-DR. The table gives the outcome of a reset that
+meets it. Every outcome applies a write to all bits of its register in one
+``bist_clk`` cycle or not at all, and never applies it twice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Reset
+     - When it is asserted
+     - Outcome
+   * - ``presetn``
+     - during a transfer
+     - The transfer is lost with the port. A write was applied once before the
+       flush closed, or never.
+   * - ``trst_n`` or Test-Logic-Reset
+     - while an access is PENDING
+     - The access is dropped and the status reads OK. A write was applied once
+       before the flush closed, or never.
+   * - ``bist_rst_n``
+     - before the take, or while the access waits for the engine to leave
+       reset or for its flush
+     - The access waits and completes normally, executed once after the reset.
+       An APB transfer still waiting at cycle 256 ends with PSLVERR and is
+       never executed.
+   * - ``bist_rst_n``
+     - after the take and before the next rising edge of its master's clock
+     - Either outcome of the row before or of the row after. The access
+       completes normally only if the engine had not served it before the
+       reset, and is then executed after the reset within the bound of
+       `First access after a reset`_.
+   * - ``bist_rst_n``
+     - later, before the engine's acknowledge has reached the requester
+     - The access ends with an error (PSLVERR, or status ERROR with read data
+       0). A write was applied once before the reset, or never.
+   * - ``bist_rst_n``
+     - after the acknowledge has reached the requester, which for the APB is
+       within the last three ``pclk`` cycles before PREADY
+     - The access completes normally with the response given before the
+       reset. A write is then undone by the reset.
+
+A read that completes normally returns the value its register held in the
+cycle it was served, so a read served after an engine reset returns the reset
+value. The other master's accesses are not affected by a flush. Whether a write
+dropped by a requester reset was applied before or after an access of the other
+master served in the same few cycles is free.
+
+A requester that gives up on an access (APB timeout) keeps its request, address
+and data until the engine acknowledges or the engine-reset flag is seen,
+discards that response and completes the return to zero before the next
+access.
+
+First access after a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first access after a reset waits for the flush, and after ``bist_rst_n``
+also for the flag to clear. The bounds below hold for an access started in the
+first cycle of its master after the reset ends, for every synchronizer latency,
+with A the period of the master's clock and B the ``bist_clk`` period. The
+request is issued no later than the time given, and the access then completes
+within the normal bound counted from that issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Request issued no later than
+     - APB at 250 MHz ``pclk`` and 400 MHz ``bist_clk``
+   * - ``presetn``
+     - 11 A + 8 B after ``presetn`` rises
+     - PREADY by cycle 21
+   * - ``trst_n`` or Test-Logic-Reset
+     - 10 A + 8 B after the rising edge of ``tck`` that leaves
+       Test-Logic-Reset
+     - not applicable
+   * - ``bist_rst_n``
+     - 19 A + 8 B after ``bist_rst_n`` rises, counting A from the first rising
+       edge of the master's clock after that if the clock was stopped
+     - PREADY by cycle 31
 
 LBIST mode
 ----------
@@ -1360,19 +1477,20 @@ Each reset alone
 ``trst_n``
   The TAP enters Test-Logic-Reset with IDCODE selected, the pins return to the
   states that the pin table gives for no boundary-scan instruction, and the AC
-  outputs go idle. A register access in flight may or may not be applied, at
-  most once. The engine and any run carry on.
+  outputs go idle. A register access in flight is applied once or not at all,
+  and the TAP flushes its responder before its next access. The engine and any
+  run carry on.
 
 ``presetn``
   The APB port resets and ``irq`` reads 0 until STATUS.DONE and IRQ_ENABLE have
-  passed the synchronizer again. A write in flight may or may not be applied, at
-  most once. The engine and any run carry on. No transfer is accepted while
-  ``presetn`` is low.
+  passed the synchronizer again. A write in flight is applied once or not at
+  all, and the port flushes its responder before its next access. The engine
+  and any run carry on. No transfer is accepted while ``presetn`` is low.
 
 ``bist_rst_n``
   Every register returns to its reset value, any run ends without a result,
   ``cut_scan_en`` and ``scan_out`` go low, test mode ends and every clock
   controller returns to functional mode. A ``dom_clk`` runt pulse is possible
   only if the reset lands in test mode, and the core's state is then undefined.
-  Transfers in flight end with an error. No tester input is taken while the
-  engine is in reset.
+  Accesses in flight end as `Resets in mid-access`_ gives. No tester input is
+  taken while the engine is in reset.
