@@ -239,25 +239,59 @@ module clb_csr
   always_comb begin
     read_value = '0;
     case (access.addr)
-      ADDR_ID:            read_value = ID_VALUE;
-      ADDR_ID_CHAINS:     read_value = ID_CHAINS_VALUE;
-      ADDR_CTRL:          read_value = ctrl_value;
-      ADDR_IRQ_ENABLE:    read_value = irq_enable_value;
-      ADDR_STATUS:        read_value = status_value;
-      ADDR_CHAIN_CFG:     read_value = chain_cfg_value;
-      ADDR_PATTERN_COUNT: read_value = DATA_WIDTH'(cfg.pattern_count);
-      ADDR_CAPTURE_CFG:   read_value = capture_cfg_value;
-      ADDR_PULSE_CFG:     read_value = pulse_cfg_value;
-      ADDR_TOGGLE_CFG:    read_value = toggle_cfg_value;
-      ADDR_SEED_LO:       read_value = cfg.seed[DATA_WIDTH-1:0];
-      ADDR_SEED_HI:       read_value = cfg.seed[RING_WIDTH-1:DATA_WIDTH];
-      ADDR_EXPECT_LO:     read_value = cfg.expect_signature[DATA_WIDTH-1:0];
-      ADDR_EXPECT_HI:     read_value = cfg.expect_signature[RING_WIDTH-1:DATA_WIDTH];
-      ADDR_SIGNATURE_LO:  read_value = signature[DATA_WIDTH-1:0];
-      ADDR_SIGNATURE_HI:  read_value = signature[RING_WIDTH-1:DATA_WIDTH];
-      ADDR_PATTERN_INDEX: read_value = start_q ? '0 : DATA_WIDTH'(seq_status.pattern_index);
-      ADDR_RUN_CYCLES:    read_value = start_q ? DATA_WIDTH'(1) : seq_status.run_cycles;
-      default:            if (target.in_mask) read_value = mask_words[target.mask_index];
+      ADDR_ID: begin
+        read_value = ID_VALUE;
+      end
+      ADDR_ID_CHAINS: begin
+        read_value = ID_CHAINS_VALUE;
+      end
+      ADDR_CTRL: begin
+        read_value = ctrl_value;
+      end
+      ADDR_IRQ_ENABLE: read_value = irq_enable_value;
+      ADDR_STATUS: read_value = status_value;
+      ADDR_CHAIN_CFG: begin
+        read_value = chain_cfg_value;
+      end
+      ADDR_PATTERN_COUNT: begin
+        read_value = DATA_WIDTH'(cfg.pattern_count);
+      end
+      ADDR_CAPTURE_CFG: begin
+        read_value = capture_cfg_value;
+      end
+      ADDR_PULSE_CFG: begin
+        read_value = pulse_cfg_value;
+      end
+      ADDR_TOGGLE_CFG: begin
+        read_value = toggle_cfg_value;
+      end
+      ADDR_SEED_LO: begin
+        read_value = cfg.seed[DATA_WIDTH-1:0];
+      end
+      ADDR_SEED_HI: begin
+        read_value = cfg.seed[RING_WIDTH-1:DATA_WIDTH];
+      end
+      ADDR_EXPECT_LO: begin
+        read_value = cfg.expect_signature[DATA_WIDTH-1:0];
+      end
+      ADDR_EXPECT_HI: begin
+        read_value = cfg.expect_signature[RING_WIDTH-1:DATA_WIDTH];
+      end
+      ADDR_SIGNATURE_LO: begin
+        read_value = signature[DATA_WIDTH-1:0];
+      end
+      ADDR_SIGNATURE_HI: begin
+        read_value = signature[RING_WIDTH-1:DATA_WIDTH];
+      end
+      ADDR_PATTERN_INDEX: begin
+        read_value = start_q ? '0 : DATA_WIDTH'(seq_status.pattern_index);
+      end
+      ADDR_RUN_CYCLES: begin
+        read_value = start_q ? DATA_WIDTH'(1) : seq_status.run_cycles;
+      end
+      default: begin
+        if (target.in_mask) read_value = mask_words[target.mask_index];
+      end
     endcase
   end
 
