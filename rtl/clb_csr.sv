@@ -12,17 +12,21 @@ module clb_csr
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                tap_rst_n,
     input  logic                                tap_req,
     input  access_req_t                         tap_payload,
+    input  logic                                tap_flush_req,
     output logic                                tap_ack,
     output logic                                tap_armed,
+    output logic                                tap_flush_ack,
+    output logic                                tap_serve_toggle,
     output access_rsp_t                         tap_rsp,
-    input  logic                                apb_rst_n,
     input  logic                                apb_req,
     input  access_req_t                         apb_payload,
+    input  logic                                apb_flush_req,
     output logic                                apb_ack,
     output logic                                apb_armed,
+    output logic                                apb_flush_ack,
+    output logic                                apb_serve_toggle,
     output access_rsp_t                         apb_rsp,
     output config_t                             cfg,
     output logic              [ NUM_CHAINS-1:0] static_mask,
@@ -56,29 +60,6 @@ module clb_csr
     ID_CHAINS_FIELD_WIDTH'(MAX_CHAIN_LENGTH), ID_CHAINS_FIELD_WIDTH'(NUM_CHAINS)
   };
 
-  // responder resets
-  // Each responder also resets with its own master, so that no request or
-  // acknowledge from before that master's reset outlives it.
-  logic tap_responder_rst_in_n;
-  logic tap_responder_rst_n;
-  logic apb_responder_rst_in_n;
-  logic apb_responder_rst_n;
-
-  assign tap_responder_rst_in_n = rst_n && tap_rst_n;
-  assign apb_responder_rst_in_n = rst_n && apb_rst_n;
-
-  clb_reset_sync u_tap_responder_reset_sync (
-      .clk      (clk),
-      .rst_n_in (tap_responder_rst_in_n),
-      .rst_n_out(tap_responder_rst_n)
-  );
-
-  clb_reset_sync u_apb_responder_reset_sync (
-      .clk      (clk),
-      .rst_n_in (apb_responder_rst_in_n),
-      .rst_n_out(apb_responder_rst_n)
-  );
-
   // responders
   logic        tap_valid;
   logic        tap_serve;
@@ -90,11 +71,14 @@ module clb_csr
 
   clb_access_responder u_tap_responder (
       .clk          (clk),
-      .rst_n        (tap_responder_rst_n),
+      .rst_n        (rst_n),
       .req          (tap_req),
       .payload      (tap_payload),
+      .flush_req    (tap_flush_req),
       .ack          (tap_ack),
       .armed        (tap_armed),
+      .flush_ack    (tap_flush_ack),
+      .serve_toggle (tap_serve_toggle),
       .rsp          (tap_rsp),
       .valid        (tap_valid),
       .valid_payload(tap_access),
@@ -104,11 +88,14 @@ module clb_csr
 
   clb_access_responder u_apb_responder (
       .clk          (clk),
-      .rst_n        (apb_responder_rst_n),
+      .rst_n        (rst_n),
       .req          (apb_req),
       .payload      (apb_payload),
+      .flush_req    (apb_flush_req),
       .ack          (apb_ack),
       .armed        (apb_armed),
+      .flush_ack    (apb_flush_ack),
+      .serve_toggle (apb_serve_toggle),
       .rsp          (apb_rsp),
       .valid        (apb_valid),
       .valid_payload(apb_access),
@@ -197,8 +184,6 @@ module clb_csr
   end
 
   // address decode
-  // Each master's address is decoded before the arbiter picks one, because the payload is
-  // stable long before its request is valid and only the pick is late in the cycle.
   typedef struct packed {
     logic                        mapped;
     logic                        read_only;
@@ -244,13 +229,9 @@ module clb_csr
     return target;
   endfunction
 
-  target_t tap_target;
-  target_t apb_target;
   target_t target;
 
-  assign tap_target = decode(tap_access.addr);
-  assign apb_target = decode(apb_access.addr);
-  assign target     = tap_valid ? tap_target : apb_target;
+  assign target = decode(access.addr);
 
   // read
   logic [DATA_WIDTH-1:0] read_value;
@@ -258,25 +239,59 @@ module clb_csr
   always_comb begin
     read_value = '0;
     case (access.addr)
-      ADDR_ID:            read_value = ID_VALUE;
-      ADDR_ID_CHAINS:     read_value = ID_CHAINS_VALUE;
-      ADDR_CTRL:          read_value = ctrl_value;
-      ADDR_IRQ_ENABLE:    read_value = irq_enable_value;
-      ADDR_STATUS:        read_value = status_value;
-      ADDR_CHAIN_CFG:     read_value = chain_cfg_value;
-      ADDR_PATTERN_COUNT: read_value = DATA_WIDTH'(cfg.pattern_count);
-      ADDR_CAPTURE_CFG:   read_value = capture_cfg_value;
-      ADDR_PULSE_CFG:     read_value = pulse_cfg_value;
-      ADDR_TOGGLE_CFG:    read_value = toggle_cfg_value;
-      ADDR_SEED_LO:       read_value = cfg.seed[DATA_WIDTH-1:0];
-      ADDR_SEED_HI:       read_value = cfg.seed[RING_WIDTH-1:DATA_WIDTH];
-      ADDR_EXPECT_LO:     read_value = cfg.expect_signature[DATA_WIDTH-1:0];
-      ADDR_EXPECT_HI:     read_value = cfg.expect_signature[RING_WIDTH-1:DATA_WIDTH];
-      ADDR_SIGNATURE_LO:  read_value = signature[DATA_WIDTH-1:0];
-      ADDR_SIGNATURE_HI:  read_value = signature[RING_WIDTH-1:DATA_WIDTH];
-      ADDR_PATTERN_INDEX: read_value = start_q ? '0 : DATA_WIDTH'(seq_status.pattern_index);
-      ADDR_RUN_CYCLES:    read_value = start_q ? DATA_WIDTH'(1) : seq_status.run_cycles;
-      default:            if (target.in_mask) read_value = mask_words[target.mask_index];
+      ADDR_ID: begin
+        read_value = ID_VALUE;
+      end
+      ADDR_ID_CHAINS: begin
+        read_value = ID_CHAINS_VALUE;
+      end
+      ADDR_CTRL: begin
+        read_value = ctrl_value;
+      end
+      ADDR_IRQ_ENABLE: read_value = irq_enable_value;
+      ADDR_STATUS: read_value = status_value;
+      ADDR_CHAIN_CFG: begin
+        read_value = chain_cfg_value;
+      end
+      ADDR_PATTERN_COUNT: begin
+        read_value = DATA_WIDTH'(cfg.pattern_count);
+      end
+      ADDR_CAPTURE_CFG: begin
+        read_value = capture_cfg_value;
+      end
+      ADDR_PULSE_CFG: begin
+        read_value = pulse_cfg_value;
+      end
+      ADDR_TOGGLE_CFG: begin
+        read_value = toggle_cfg_value;
+      end
+      ADDR_SEED_LO: begin
+        read_value = cfg.seed[DATA_WIDTH-1:0];
+      end
+      ADDR_SEED_HI: begin
+        read_value = cfg.seed[RING_WIDTH-1:DATA_WIDTH];
+      end
+      ADDR_EXPECT_LO: begin
+        read_value = cfg.expect_signature[DATA_WIDTH-1:0];
+      end
+      ADDR_EXPECT_HI: begin
+        read_value = cfg.expect_signature[RING_WIDTH-1:DATA_WIDTH];
+      end
+      ADDR_SIGNATURE_LO: begin
+        read_value = signature[DATA_WIDTH-1:0];
+      end
+      ADDR_SIGNATURE_HI: begin
+        read_value = signature[RING_WIDTH-1:DATA_WIDTH];
+      end
+      ADDR_PATTERN_INDEX: begin
+        read_value = start_q ? '0 : DATA_WIDTH'(seq_status.pattern_index);
+      end
+      ADDR_RUN_CYCLES: begin
+        read_value = start_q ? DATA_WIDTH'(1) : seq_status.run_cycles;
+      end
+      default: begin
+        if (target.in_mask) read_value = mask_words[target.mask_index];
+      end
     endcase
   end
 
@@ -507,8 +522,8 @@ module clb_csr
   else $error("apb served ahead of a waiting tap access");
 
   a_apb_next :
-  assert property (@(posedge clk) disable iff (!apb_responder_rst_n)
-      tap_valid && apb_valid |=> apb_serve)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tap_valid && apb_valid |=> apb_serve || !apb_valid)
   else $error("apb access not served in the cycle after the tap access");
 
   a_start_when_idle :

@@ -12,12 +12,15 @@ module clb_tap
     input  logic         bist_rst_n,
     output instruction_e instruction,
     output tap_state_e   tap_state,
+    output pin_control_t pin_control,
     input  logic         bsr_tdo,
-    output logic         requester_rst_n,
     output logic         engine_req,
     output access_req_t  engine_payload,
+    output logic         engine_flush_req,
     input  logic         engine_ack,
     input  logic         engine_armed,
+    input  logic         engine_flush_ack,
+    input  logic         engine_toggle,
     input  access_rsp_t  engine_rsp
 );
 
@@ -105,6 +108,61 @@ module clb_tap
     end
   end
 
+  // pin controls
+  // Drive is loaded ahead of isolate while the pins are functional and held when they return
+  // to it, so that isolate and drive never change at the same edge and no pin select passes
+  // through a wrong value.
+  logic isolate_next;
+  logic drive_next;
+  logic ac_mode_next;
+  logic isolate_q;
+  logic drive_q;
+  logic ac_mode_q;
+  logic update_window_q;
+
+  assign isolate_next = ir_decoded inside {IR_EXTEST, IR_EXTEST_PULSE, IR_EXTEST_TRAIN, IR_CLAMP,
+                                           IR_HIGHZ};
+  assign drive_next = ir_decoded inside {IR_EXTEST, IR_EXTEST_PULSE, IR_EXTEST_TRAIN, IR_CLAMP};
+  assign ac_mode_next = ir_decoded inside {IR_EXTEST_PULSE, IR_EXTEST_TRAIN};
+
+  always_ff @(negedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      isolate_q <= 1'b0;
+      ac_mode_q <= 1'b0;
+    end else if (test_logic_reset) begin
+      isolate_q <= 1'b0;
+      ac_mode_q <= 1'b0;
+    end else if (state_q == TAP_UPDATE_IR) begin
+      isolate_q <= isolate_next;
+      ac_mode_q <= ac_mode_next;
+    end
+  end
+
+  always_ff @(negedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      drive_q <= 1'b0;
+    end else if (!isolate_q) begin
+      drive_q <= drive_next;
+    end else if (state_q == TAP_UPDATE_IR && isolate_next) begin
+      drive_q <= drive_next;
+    end
+  end
+
+  // The receiver strobe is this window gated by ac_mode. The two change on opposite tck edges,
+  // so their AND cannot glitch.
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      update_window_q <= 1'b0;
+    end else begin
+      update_window_q <= state_d inside {TAP_UPDATE_DR, TAP_UPDATE_IR};
+    end
+  end
+
+  assign pin_control.isolate       = isolate_q;
+  assign pin_control.drive         = drive_q;
+  assign pin_control.ac_mode       = ac_mode_q;
+  assign pin_control.update_window = update_window_q;
+
   logic bsr_selected;
   assign bsr_selected = instruction inside {IR_EXTEST, IR_SAMPLE, IR_PRELOAD, IR_EXTEST_PULSE,
                                             IR_EXTEST_TRAIN};
@@ -191,11 +249,13 @@ module clb_tap
   assign access_payload.wstrb = '1;
 
   // crossing into the engine
-  // Test-Logic-Reset resets the requester and the engine's responder as
-  // trst_n does. The flag is a register, so the reset never glitches, and it
-  // trails the controller by one tck so that a reset that began without an
-  // edge still acts on a clock edge before it is released.
+  // Test-Logic-Reset resets the requester as trst_n does, and the requester
+  // then flushes its responder in the engine. The flag is a register, so the
+  // reset never glitches, and it trails the controller by one tck so that a
+  // reset that began without an edge still acts on a clock edge before it is
+  // released.
   logic test_logic_reset_q;
+  logic requester_rst_n;
 
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
@@ -208,21 +268,24 @@ module clb_tap
   assign requester_rst_n = trst_n && !test_logic_reset_q;
 
   clb_access_requester u_requester (
-      .clk            (tck),
-      .rst_n          (requester_rst_n),
-      .bist_rst_n     (bist_rst_n),
-      .start          (access_start),
-      .start_payload  (access_payload),
-      .abandon        (1'b0),
-      .pending        (access_pending),
-      .engine_in_reset(engine_in_reset),
-      .done           (access_done),
-      .done_rsp       (access_rsp),
-      .engine_req     (engine_req),
-      .engine_payload (engine_payload),
-      .engine_ack     (engine_ack),
-      .engine_armed   (engine_armed),
-      .engine_rsp     (engine_rsp)
+      .clk             (tck),
+      .rst_n           (requester_rst_n),
+      .bist_rst_n      (bist_rst_n),
+      .start           (access_start),
+      .start_payload   (access_payload),
+      .abandon         (1'b0),
+      .pending         (access_pending),
+      .engine_in_reset (engine_in_reset),
+      .done            (access_done),
+      .done_rsp        (access_rsp),
+      .engine_req      (engine_req),
+      .engine_payload  (engine_payload),
+      .engine_flush_req(engine_flush_req),
+      .engine_ack      (engine_ack),
+      .engine_armed    (engine_armed),
+      .engine_flush_ack(engine_flush_ack),
+      .engine_toggle   (engine_toggle),
+      .engine_rsp      (engine_rsp)
   );
 
   // the requester already ends an access with an error while the engine is in
@@ -323,6 +386,16 @@ module clb_tap
   endproperty
   assert property (p_tdo_oe_in_shift)
   else $error("tdo_oe outside Shift-IR or Shift-DR");
+
+  property p_isolate_alone;
+    @(posedge tck) disable iff (in_reset) !reset_window && $changed(
+        isolate_q
+    ) |-> $stable(
+        drive_q
+    );
+  endproperty
+  assert property (p_isolate_alone)
+  else $error("isolate and drive changed at the same edge");
 
   property p_start_when_idle;
     @(posedge tck) disable iff (in_reset) access_start |-> !access_pending;
