@@ -2,6 +2,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import subprocess
 import sys
 import time
@@ -168,7 +169,9 @@ def main():
     parser.add_argument(
         "--after", nargs=2, action="append", default=[], metavar=("NAME", "COMMAND")
     )
+    parser.add_argument("--only", default="", metavar="REGEX")
     args = parser.parse_args()
+    only = re.compile(args.only) if args.only else None
 
     known = read_known_failures(args.known)
     builds = args.builds.split()
@@ -247,6 +250,18 @@ def main():
         for name, command in args.after
     ]
 
+    # a subset of the runs, with only the compiles that they need
+    if only:
+        run_jobs = [job for job in run_jobs if only.search(job.name)]
+        after_jobs = [job for job in after_jobs if only.search(job.name)]
+        needed = {job.after for job in run_jobs if job.after is not None}
+        compile_jobs = {key: job for key, job in compile_jobs.items() if job in needed}
+        missing = [entry for entry in missing if only.search(entry[0])]
+        if not run_jobs and not after_jobs:
+            print("no run matches --only %s" % args.only)
+            print("0 passed, 1 failed")
+            return 1
+
     counts = {"passed": 0, "failed": 0, "known": 0}
     results = []
 
@@ -287,6 +302,11 @@ def main():
     with open(results_path, "w") as handle:
         handle.writelines(results)
     print("tests took %.0f s" % (time.monotonic() - start), flush=True)
+
+    # runs that leave less than two thirds of the time-out as margin
+    for job in run_jobs:
+        if job.seconds is not None and job.seconds > args.timeout / 3:
+            print("SLOW  %-40s %.0f s of %d s" % (job.name, job.seconds, args.timeout), flush=True)
 
     # commands that read the results of the others, one at a time
     for job in after_jobs:
