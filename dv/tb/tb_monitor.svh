@@ -122,10 +122,17 @@
     end
   end
 
+  // From a random start state a reset synchronizer can already hold its reset level, so the
+  // logic behind it sees no falling edge and is cleared only at its first clock edge in reset.
+  // The reset value checks therefore start one edge after that.
+  bit engine_reset_acted = 1'b0;
+
+  always @(posedge bist_clk) if (bist_rst_n === 1'b0) engine_reset_acted <= 1'b1;
+
   // engine outputs
   assert_engine_reset_values :
-  assert property (@(posedge bist_clk) !bist_rst_n |-> !bist_done && !bist_pass &&
-      !cut_scan_en && !cut_test_mode && scan_out == '0)
+  assert property (@(posedge bist_clk) engine_reset_acted && !bist_rst_n |->
+      !bist_done && !bist_pass && !cut_scan_en && !cut_test_mode && scan_out == '0)
   else fail("engine outputs not at reset values");
 
   assert_scan_out_quiet :
