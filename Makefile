@@ -97,7 +97,9 @@ unit_verilator = mkdir -p $(VERILATOR_DIR) && verilator $(VERILATOR_SIM_FLAGS) \
 	--top-module $(call unit_top,$(1)) -o Vunit \
 	&& $(VERILATOR_DIR)/unit_$(1)/Vunit +verilator+coverage+file+$(COVERAGE_DATA)/unit_$(1)_verilator.dat
 
-RUNNER = python3 scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --builds "$(BUILDS)" $(BENCHES)
+# ONLY=REGEX runs just the runs and checks whose names match, for example ONLY='^lbist/small/'
+RUNNER = python3 scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --builds "$(BUILDS)" \
+	$(if $(ONLY),--only '$(ONLY)') $(BENCHES)
 
 test:
 	-@$(MAKE) --no-print-directory model venv
