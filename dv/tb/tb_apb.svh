@@ -60,7 +60,6 @@
   logic [31:0] apb_response_rdata;
   bit apb_response_error;
   int apb_response_cycles;
-  int apb_served = 0;
 
   initial begin
     forever begin
@@ -68,20 +67,20 @@
       apb_serve(apb_request_write, apb_request_addr, apb_request_wdata, apb_request_strb,
                 apb_response_rdata, apb_response_error, apb_response_cycles);
       apb_request = 1'b0;
-      apb_served++;
     end
   end
 
   task automatic apb_transfer(bit write, int byte_addr, logic [31:0] wdata, logic [3:0] strb,
                               output logic [31:0] rdata, output bit error, output int cycles);
-    int served = apb_served;
     if (apb_request) $fatal(1, "two processes share the apb master");
     apb_request_write = write;
     apb_request_addr = byte_addr;
     apb_request_wdata = wdata;
     apb_request_strb = strb;
     apb_request = 1'b1;
-    wait (apb_served != served);
+    // One wait expression for every caller. Verilator inlines this task at each call, and a
+    // wait on a local made one trigger per call site, each polled at every time step.
+    wait (!apb_request);
     rdata = apb_response_rdata;
     error = apb_response_error;
     cycles = apb_response_cycles;

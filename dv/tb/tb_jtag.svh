@@ -167,7 +167,6 @@
   logic [31:0] tap_request_wdata;
   logic [31:0] tap_response_rdata;
   logic [1:0] tap_response_status;
-  int tap_served = 0;
 
   initial begin
     forever begin
@@ -175,19 +174,19 @@
       tap_access_serve(tap_request_write, tap_request_addr, tap_request_wdata, tap_response_rdata,
                        tap_response_status);
       tap_request = 1'b0;
-      tap_served++;
     end
   end
 
   task automatic tap_access_raw(bit write, int word_addr, logic [31:0] wdata,
                                 output logic [31:0] rdata, output logic [1:0] status);
-    int served = tap_served;
     if (tap_request) $fatal(1, "two processes share the tap master");
     tap_request_write = write;
     tap_request_addr = word_addr;
     tap_request_wdata = wdata;
     tap_request = 1'b1;
-    wait (tap_served != served);
+    // One wait expression for every caller. Verilator inlines this task at each call, and a
+    // wait on a local made one trigger per call site, each polled at every time step.
+    wait (!tap_request);
     rdata = tap_response_rdata;
     status = tap_response_status;
   endtask
