@@ -108,6 +108,11 @@
   default clocking apb_clock @(posedge pclk);
   endclocking
 
+  // reset values are checked from the edge after the first one in reset, as in tb_monitor.svh
+  bit apb_reset_acted = 1'b0;
+
+  always @(posedge pclk) if (presetn === 1'b0) apb_reset_acted <= 1'b1;
+
   assert_setup_then_access :
   assert property (disable iff (!presetn) psel && !penable |=> psel && penable)
   else fail("apb setup phase not followed by access phase");
@@ -134,5 +139,5 @@
   else fail("apb outputs unknown");
 
   assert_reset_values :
-  assert property (!presetn |-> !pready && !pslverr && !irq && prdata == '0)
+  assert property (apb_reset_acted && !presetn |-> !pready && !pslverr && !irq && prdata == '0)
   else fail("apb outputs not at reset values");
