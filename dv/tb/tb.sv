@@ -278,6 +278,7 @@ module tb;
   `include "tb_apb.svh"
   `include "tb_monitor.svh"
   `include "tb_regs.svh"
+  `include "tb_cover.svh"
   `include "tb_tests_lbist.svh"
   `include "tb_tests_access.svh"
   `include "tb_tests_reset.svh"
@@ -362,6 +363,7 @@ module tb;
 
   `include "tb_tests_cs.svh"
   `include "tb_tests_review.svh"
+  `include "tb_tests_cover.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "reg_reset";
