@@ -6,31 +6,43 @@ import subprocess
 import sys
 
 
-def read_exclusions(path):
-    # FILE or FILE:LINE or FILE:FIRST-LAST, then the reason
+def read_exclusions(path, root):
+    # FILE | text of the first line | text of the last line | reason, or FILE | text | reason for
+    # one line. The range is found by its text, so an edit that moves it is followed and an edit
+    # that changes it leaves the exclusion stale.
     exclusions = []
+    problems = []
+    sources = {}
     with open(path) as handle:
         for line in handle:
-            line = line.split("#", 1)[0].strip()
-            if not line:
+            line = line.strip()
+            if not line or line.startswith("#"):
                 continue
-            where, _, reason = line.partition(" ")
-            if not reason.strip():
-                sys.exit("exclusion without a reason: " + line)
-            name, _, lines = where.partition(":")
-            first, _, last = lines.partition("-")
-            first = int(first) if first else 0
-            last = int(last) if last else (first if first else 1 << 30)
-            exclusions.append((name, first, last))
-    return exclusions
-
-
-def matching_exclusion(exclusions, name, line):
-    for exclusion in exclusions:
-        file, first, last = exclusion
-        if name == file and first <= line <= last:
-            return exclusion
-    return None
+            fields = [field.strip() for field in line.split(" | ")]
+            if len(fields) not in (3, 4) or not fields[-1]:
+                problems.append("exclusion without file, anchor and reason: " + line)
+                continue
+            name, first_text, last_text = fields[0], fields[1], fields[-2]
+            if name not in sources:
+                try:
+                    with open(os.path.join(root, name)) as source:
+                        sources[name] = [text.strip() for text in source]
+                except OSError:
+                    problems.append("exclusion names a missing file: " + line)
+                    continue
+            text = sources[name]
+            starts = [number for number, value in enumerate(text, 1) if value == first_text]
+            if len(starts) != 1:
+                problems.append(
+                    "stale exclusion, %d lines of %s read '%s'" % (len(starts), name, first_text)
+                )
+                continue
+            ends = [n for n in range(starts[0], len(text) + 1) if text[n - 1] == last_text]
+            if not ends:
+                problems.append("stale exclusion, no line '%s' after '%s'" % (last_text, first_text))
+                continue
+            exclusions.append((name, starts[0], ends[0]))
+    return exclusions, problems
 
 
 def expected_data(results_path, data_dir, simulator):
@@ -55,6 +67,57 @@ def expected_data(results_path, data_dir, simulator):
     return data, problems
 
 
+def read_cover_points(path, cover_file):
+    # records of a coverage data file are C '<key 0x01 value 0x02 ...>' count
+    points = {}
+    with open(path, errors="replace") as handle:
+        for record in handle:
+            if not record.startswith("C '"):
+                continue
+            body, _, count = record.rstrip().rpartition("' ")
+            fields = dict(
+                item.split("\x02", 1) for item in body[3:].split("\x01") if "\x02" in item
+            )
+            if fields.get("t") not in ("covergroup", "user"):
+                continue
+            if not fields.get("f", "").endswith(cover_file):
+                continue
+            name = fields.get("h", "")
+            if fields["t"] == "user":
+                name = "property " + name.rpartition(".")[2]
+            points[name] = points.get(name, 0) + int(count)
+    return points
+
+
+def report_cover_points(data, cover_file):
+    # every bin of every cover point must be hit in each build
+    by_build = collections.defaultdict(dict)
+    for path in data:
+        build = "large" if "_large_" in os.path.basename(path) else "small"
+        for name, count in read_cover_points(path, cover_file).items():
+            by_build[build][name] = by_build[build].get(name, 0) + count
+    missed = 0
+    for build in ("large", "small"):
+        points = by_build.get(build)
+        if not points:
+            print("no cover points from the %s build" % build)
+            missed += 1
+            continue
+        groups = collections.defaultdict(list)
+        for name, count in points.items():
+            groups[name.rsplit(".", 1)[0]].append((name, count))
+        for group in sorted(groups):
+            bins = groups[group]
+            hit = sum(1 for _, count in bins if count)
+            print("cover %-6s %-44s %4d of %4d" % (build, group, hit, len(bins)))
+            for name, count in sorted(bins):
+                if not count:
+                    print("  not hit: %s" % name)
+                    missed += 1
+    print("cover points %s" % ("all hit" if not missed else "missed: %d" % missed))
+    return missed
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--results", required=True)
@@ -64,6 +127,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--goal", type=float, default=90.0)
     parser.add_argument("--source", default="rtl/")
+    parser.add_argument("--cover-file", default="dv/tb/tb_cover.svh")
     args = parser.parse_args()
 
     if not os.path.exists(args.results):
@@ -81,7 +145,10 @@ def main():
 
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
-    exclusions = read_exclusions(args.exclusions)
+    exclusions, stale = read_exclusions(args.exclusions, ".")
+    for problem in stale:
+        print(problem)
+    problems += stale
     used = set()
     name = None
     with open(info) as handle:
@@ -143,7 +210,9 @@ def main():
 
     met = line_percent >= args.goal and branch_percent >= args.goal and totals[1] > 0
     print("coverage goal of %.0f percent %s" % (args.goal, "met" if met else "missed"))
-    return 0 if met and not problems else 1
+
+    missed = report_cover_points(data, args.cover_file)
+    return 0 if met and not problems and not missed else 1
 
 
 if __name__ == "__main__":
