@@ -122,8 +122,10 @@ module tb_clock_controller;
 
   // Each case below holds the request as the engine does, until done or done_fault.
   task automatic hold_request_until_answer(time start, output bit faulted);
-    time latest;
-    latest = start + (WATCHDOG_CYCLES + WATCHDOG_SLACK) * bist_period();
+    int unsigned limit;
+    time         latest;
+    limit  = WATCHDOG_CYCLES + WATCHDOG_SLACK;
+    latest = start + limit * bist_period();
     while (capture_done !== 1'b1 && done_fault !== 1'b1 && $time <= latest) @(posedge bist_clk);
     faulted = done_fault === 1'b1;
     capture_req <= 1'b0;
@@ -142,8 +144,10 @@ module tb_clock_controller;
   endtask
 
   task automatic wait_for_closed_handshake(int unsigned pulses, string what);
-    time deadline;
-    deadline = $time + 16 * bist_period() + (pulses + 16) * func_period();
+    int unsigned answer_cycles;
+    time         deadline;
+    answer_cycles = pulses + 16;
+    deadline = $time + 16 * bist_period() + answer_cycles * func_period();
     while ((capture_done !== 1'b0 || done_fault !== 1'b0 || fast_idle !== 1'b1) && $time < deadline)
       @(posedge bist_clk);
     bist_cycles(2);
