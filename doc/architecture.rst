@@ -225,3 +225,27 @@ A capture is a four-phase handshake per domain. The fast side counts exactly N
 for done to fall before it raises the domain's next request, and holds BUSY
 until every handshake has closed, so the slow gate of a domain never opens
 while its fast gate may still pulse.
+
+The slow side holds a launched request until it has seen done, even when the
+engine drops its request after a fault, and keeps the slow gate shut
+meanwhile. The held request is dropped only once the fast side has
+acknowledged functional mode, and the fast side acknowledges test mode again
+only while it sees no request, so a request left from an earlier test mode is
+never served. The test-mode and capture handshakes have separate watchdogs,
+each restarted by its own edge, and a capture fault holds the domain's test
+acknowledge low until the handshake closes or functional mode is acknowledged.
+
+Boundary register pin controls
+------------------------------
+
+The TAP loads the pin controls with the instruction on the falling edge of
+``tck`` in Update-IR and clears them in Test-Logic-Reset: isolate (EXTEST
+class, CLAMP, HIGHZ), drive (EXTEST class, CLAMP) and AC mode. Each pin
+multiplexer takes one of these flops as its select, and the LBIST safe state,
+one flop in the register file, gates the functional values. While the pins are
+functional, drive is loaded ahead of isolate at every falling edge, and it
+holds its value when the pins return to functional mode, so isolate and drive
+never change at the same edge and ``pad_oe`` never passes through a wrong
+value. The receiver strobe is a rising-edge flop that marks Update-DR and
+Update-IR, ANDed with the AC mode flop. The two change on opposite edges, so
+the AND does not glitch.
