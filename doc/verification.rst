@@ -264,6 +264,49 @@ Paths between domains are exercised by every LBIST run, and the runs of
 build, P = 1 and many, every toggle weight, both capture modes, every pulse
 count, and ``func_clk`` faster and slower than ``bist_clk``.
 
+Clock controller unit testbench
+-------------------------------
+
+``dv/unit/clock_controller/tb_clock_controller.sv`` drives one
+``clb_clock_controller`` as the engine would and checks ``dom_clk`` against the
+requests. It runs 24 rounds, each with a new pair of clock periods (nominal,
+``func_clk`` slower than ``bist_clk``, ``bist_clk`` 20 times slower and
+random). At every edge of ``dom_clk`` it checks that the two gate latches are
+not both open and that no phase is shorter than the faster clock's half period,
+in functional mode that ``dom_clk`` equals ``func_clk``, and for every shift
+burst and capture that the pulse count is exact. The watchdog faults are
+checked against the limit of 1024 ``bist_clk`` cycles from their own edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checked
+   * - Engine resets in functional mode
+     - ``dom_clk`` equals ``func_clk`` throughout
+   * - Test sessions of shifts and captures, quick toggles of ``test_mode``,
+       leaving test mode while shifting, engine reset in test mode
+     - exact shift and capture pulse counts, capture pulses at the
+       ``func_clk`` rate, no fault, ``mode_open`` high from the change until
+       the acknowledge
+   * - ``func_clk`` stopped before test mode is entered
+     - test-mode fault after the limit, no acknowledge
+   * - Done stuck high, request withdrawn, capture on a stopped clock resumed
+       before and after the limit
+     - fault timing, slow gate shut while the fault or launch is held, exact
+       pulses once the clock resumes
+   * - ``func_clk`` stopped after the first pulse of a train and resumed after
+       the fault
+     - fault after the limit, acknowledge low and slow gate shut while held,
+       PULSES + 1 pulses in all, acknowledge back after the answer
+   * - A stuck capture and then a stuck change to functional mode
+     - one fault from each watchdog, each at its own limit, ``mode_open``
+       closed by the fault, the request dropped on the way to functional mode,
+       no pulse after re-entry until a new request
+   * - A request withdrawn on a stopped clock and test mode left
+     - no fault, the request never served, no pulse after re-entry until a new
+       request
+
 Assertions
 ----------
 
@@ -454,12 +497,14 @@ Clock controller
 
 ``clb_formal_clock`` contains one ``clb_clock_controller`` with its gate, OR
 and reset wrappers, with ``bist_clk`` and ``func_clk`` made as above and
-``MAX_HALF_PERIOD`` 3. The sequencer side is a set of ``bist_clk`` registers
-that keep the sequencer's rules: test mode changes only while nothing shifts
-or captures, a capture request rises only in acknowledged test mode with done
-low, no fault and no shift, and is held until done rises, and shifting waits
-until request and done are both low. A request withdrawn before done (capture
-time-out, STOP) is not covered. The pulse count is constant.
+``MAX_HALF_PERIOD`` 3. A free input can also stop ``func_clk`` for any number
+of steps, and the watchdogs are shortened to 16 ``bist_clk`` cycles so that
+they fire within the proof's reach. The sequencer side is a set of ``bist_clk``
+registers that keep the engine's rules: test mode changes only while nothing
+shifts or captures and no mode change is open, a capture request rises only in
+acknowledged test mode with done low, no fault and no shift, and is held until
+done rises or the domain is faulted, and shifting waits until the request is
+low and done is low or faulted. The pulse count is constant.
 
 .. list-table::
    :header-rows: 1
@@ -474,6 +519,25 @@ time-out, STOP) is not covered. The pulse count is constant.
    * - ``slow_gate_on_shift``
      - The slow gate's latch holds 1 only while ``shift_en``, latched in the
        same phase, is 1.
+   * - ``slow_gate_with_fast_idle``
+     - The slow gate's latch holds 1 only while the fast side is idle in test
+       mode, so a late or held capture never overlaps shift clocks (same
+       exclusion as above).
+   * - ``pulse_on_request``
+     - The fast side starts a pulse train only for a request raised in the
+       current test mode and not yet served, so a request left over from an
+       earlier test mode, or one already answered, gives no pulse.
+   * - ``fault_holds_ack``
+     - The test acknowledge is low while the domain holds a capture fault.
+   * - ``capture_fault_not_early``
+     - A capture fault is raised only when the request or its fall has been
+       open for at least the watchdog's cycles.
+   * - ``mode_fault_not_early``
+     - A test-mode fault is raised only when the change of ``test_mode`` is at
+       least the watchdog's cycles old.
+   * - ``capture_fault_in_time``
+     - A request whose done has not risen for the watchdog's cycles is
+       reported by then.
 
 Capture scheduler
 ~~~~~~~~~~~~~~~~~
@@ -544,8 +608,8 @@ because ``SYNTHESIS`` is defined. A bounded depth counts proof steps, and in
      - as described above
      - abc pdr
      - unbounded
-     - both hold
-     - 84 s
+     - all eight hold
+     - 404 s
    * - ``sequencer`` ``prove``
      - as described above
      - abc pdr

@@ -1,11 +1,13 @@
 module clb_formal_clock
   import clb_pkg::*;
 #(
-    parameter int unsigned MAX_HALF_PERIOD = 3
+    parameter int unsigned MAX_HALF_PERIOD = 3,
+    parameter int unsigned WATCHDOG_CYCLES = 16
 ) (
     (* gclk *)
     input logic                         step_clk,
     input logic                         func_tick,
+    input logic                         func_stop_pin,
     input logic                         engine_tick,
     input logic                         bist_rst_in_n_pin,
     input logic                         test_mode_pin,
@@ -37,14 +39,17 @@ module clb_formal_clock
   logic                  func_toggle;
   logic                  engine_toggle;
 
-  assign func_toggle   = phase && (func_tick || func_hold == HOLD_WIDTH'(MAX_HALF_PERIOD - 1));
+  // func_clk may also stop for any time, so that the watchdogs fire
+  assign func_toggle = phase && !func_stop_pin &&
+      (func_tick || func_hold == HOLD_WIDTH'(MAX_HALF_PERIOD - 1));
   assign engine_toggle = phase && (engine_tick || engine_hold == HOLD_WIDTH'(MAX_HALF_PERIOD - 1));
 
   always_ff @(posedge step_clk) begin
     first_step <= 1'b0;
     func_clk   <= func_clk ^ func_toggle;
     bist_clk   <= bist_clk ^ engine_toggle;
-    if (phase) func_hold <= func_toggle ? '0 : func_hold + 1'b1;
+    if (phase && func_toggle) func_hold <= '0;
+    else if (phase && func_hold != HOLD_WIDTH'(MAX_HALF_PERIOD - 1)) func_hold <= func_hold + 1'b1;
     if (phase) engine_hold <= engine_toggle ? '0 : engine_hold + 1'b1;
   end
 
@@ -61,11 +66,11 @@ module clb_formal_clock
 
   // sequencer side
   // Registered on bist_clk like the sequencer outputs. Test mode changes
-  // only while idle. A capture request rises only in acknowledged test mode
-  // with done low and no fault, and is held until done rises.
-  // Shifting waits until the request and done are both low again. Requests
-  // withdrawn before done (timeout, stop) are left out. The pulse count holds
-  // still from the first step.
+  // only while idle and while no mode change is open. A capture request
+  // rises only in acknowledged test mode with done low and no fault, and is
+  // held until done rises or the domain is faulted, which also closes the
+  // handshake. Shifting waits until the request and done are both low again.
+  // The pulse count holds still from the first step.
   logic                         test_mode;
   logic                         shift_en;
   logic                         capture_req;
@@ -73,15 +78,18 @@ module clb_formal_clock
   logic                         capture_done;
   logic                         done_fault;
   logic                         test_ack;
+  logic                         mode_open;
   logic                         request_next;
   logic                         shift_next;
+  logic                         done_closed;
 
   logic                         idle;
 
-  assign request_next = capture_req ? capture_req_pin || !capture_done :
+  assign done_closed = !capture_done || done_fault;
+  assign request_next = capture_req ? (capture_req_pin || !capture_done) && !done_fault :
       capture_req_pin && test_ack && !capture_done && !done_fault && !shift_en;
-  assign shift_next = shift_en_pin && !request_next && !capture_req && !capture_done;
-  assign idle = !shift_en && !capture_req && !capture_done && !request_next;
+  assign shift_next = shift_en_pin && !request_next && !capture_req && done_closed;
+  assign idle = !shift_en && !capture_req && done_closed && !request_next;
 
   always_ff @(posedge bist_clk or negedge engine_rst_n) begin
     if (!engine_rst_n) begin
@@ -89,7 +97,7 @@ module clb_formal_clock
       shift_en    <= 1'b0;
       capture_req <= 1'b0;
     end else begin
-      test_mode   <= idle ? test_mode_pin : test_mode;
+      test_mode   <= idle && !mode_open ? test_mode_pin : test_mode;
       shift_en    <= shift_next;
       capture_req <= request_next;
     end
@@ -106,7 +114,9 @@ module clb_formal_clock
   logic fast_idle;
   logic fault_set;
 
-  clb_clock_controller u_controller (
+  clb_clock_controller #(
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_controller (
       .bist_clk    (bist_clk),
       .engine_rst_n(engine_rst_n),
       .bist_rst_n  (bist_rst_n),
@@ -117,6 +127,7 @@ module clb_formal_clock
       .capture_req (capture_req),
       .pulse_count (pulse_count),
       .test_ack    (test_ack),
+      .mode_open   (mode_open),
       .capture_done(capture_done),
       .fast_idle   (fast_idle),
       .fault_set   (fault_set),
@@ -147,12 +158,102 @@ module clb_formal_clock
     end
   end
 
+  // handshake ages in bist_clk cycles, 1 in the first cycle after an edge
+  localparam int unsigned AGE_WIDTH = $clog2(WATCHDOG_CYCLES + 2);
+  localparam logic [AGE_WIDTH-1:0] AGE_LIMIT = AGE_WIDTH'(WATCHDOG_CYCLES + 1);
+
+  logic                 test_mode_q;
+  logic                 capture_req_q;
+  logic [AGE_WIDTH-1:0] mode_age;
+  logic [AGE_WIDTH-1:0] capture_age;
+  logic                 done_fault_q;
+  logic                 mode_fault_q;
+
+  always_ff @(posedge bist_clk or negedge engine_rst_n) begin
+    if (!engine_rst_n) begin
+      test_mode_q   <= 1'b0;
+      capture_req_q <= 1'b0;
+      mode_age      <= AGE_LIMIT;
+      capture_age   <= AGE_LIMIT;
+      done_fault_q  <= 1'b0;
+      mode_fault_q  <= 1'b0;
+    end else begin
+      test_mode_q   <= test_mode;
+      capture_req_q <= capture_req;
+      if (test_mode != test_mode_q) mode_age <= AGE_WIDTH'(1);
+      else if (mode_age != AGE_LIMIT) mode_age <= mode_age + 1'b1;
+      if (capture_req != capture_req_q) capture_age <= AGE_WIDTH'(1);
+      else if (capture_age != AGE_LIMIT) capture_age <= capture_age + 1'b1;
+      done_fault_q <= done_fault;
+      mode_fault_q <= u_controller.mode_fault_q;
+    end
+  end
+
+  // watchdog checks, each in the first cycle of a fault
+  logic capture_fault_rise;
+  logic mode_fault_rise;
+  logic capture_overdue;
+
+  assign capture_fault_rise = done_fault && !done_fault_q;
+  assign mode_fault_rise = u_controller.mode_fault_q && !mode_fault_q;
+  assign capture_overdue = capture_req && capture_req_q && !capture_done &&
+      capture_age >= AGE_WIDTH'(WATCHDOG_CYCLES);
+
+  // capture requests served
+  // A request counts from the step its level rises until the fast side starts its pulses or
+  // returns to functional mode, which drops it.
+  localparam logic [2:0] FAST_FUNCTIONAL = 3'd0;
+  localparam logic [2:0] FAST_PULSE = 3'd3;
+
+  logic       request_unserved;
+  logic       capture_req_step;
+  logic [2:0] fast_state_step;
+  logic       pulse_start;
+
+  assign pulse_start = u_controller.fast_state_q == FAST_PULSE && fast_state_step != FAST_PULSE;
+
+  always_ff @(posedge step_clk) begin
+    capture_req_step <= capture_req;
+    fast_state_step  <= u_controller.fast_state_q;
+    if (first_step || !engine_rst_n) request_unserved <= 1'b0;
+    else if (capture_req && !capture_req_step) request_unserved <= 1'b1;
+    else if (pulse_start || u_controller.fast_state_q == FAST_FUNCTIONAL) request_unserved <= 1'b0;
+  end
+
+  localparam logic [2:0] FAST_TEST = 3'd2;
+
+  logic fast_in_test;
+
+  assign fast_in_test = u_controller.fast_state_q == FAST_TEST;
+
 `ifdef FORMAL
   gates_exclusive :
   assert property (@(posedge step_clk) first_step || reset_window || !(fast_latched && slow_latched));
 
   slow_gate_on_shift :
   assert property (@(posedge step_clk) first_step || !slow_latched || shift_latched);
+
+  slow_gate_with_fast_idle :
+  assert property (@(posedge step_clk) first_step || reset_window || !slow_latched || fast_in_test);
+
+  pulse_on_request :
+  assert property (@(posedge step_clk) first_step || !engine_rst_n || !pulse_start ||
+                   request_unserved);
+
+  fault_holds_ack :
+  assert property (@(posedge step_clk) first_step || !done_fault || !test_ack);
+
+  capture_fault_not_early :
+  assert property (@(posedge step_clk) first_step || !engine_rst_n || !capture_fault_rise ||
+                   capture_age >= AGE_WIDTH'(WATCHDOG_CYCLES));
+
+  mode_fault_not_early :
+  assert property (@(posedge step_clk) first_step || !engine_rst_n || !mode_fault_rise ||
+                   mode_age >= AGE_WIDTH'(WATCHDOG_CYCLES));
+
+  capture_fault_in_time :
+  assert property (@(posedge step_clk) first_step || !engine_rst_n || !capture_overdue ||
+                   done_fault);
 
 `else
   gates_exclusive :
@@ -163,6 +264,35 @@ module clb_formal_clock
   slow_gate_on_shift :
   assert property (@(posedge step_clk) disable iff (first_step) slow_latched |-> shift_latched)
   else $error("slow gate open outside a shift cycle");
+
+  slow_gate_with_fast_idle :
+  assert property (@(posedge step_clk) disable iff (first_step || reset_window)
+      slow_latched |-> fast_in_test)
+  else $error("slow gate open while the fast side is not idle");
+
+  pulse_on_request :
+  assert property (@(posedge step_clk) disable iff (first_step || !engine_rst_n)
+      pulse_start |-> request_unserved)
+  else $error("capture pulses without an open request of this test mode");
+
+  fault_holds_ack :
+  assert property (@(posedge step_clk) disable iff (first_step) done_fault |-> !test_ack)
+  else $error("test acknowledge with a capture fault held");
+
+  capture_fault_not_early :
+  assert property (@(posedge step_clk) disable iff (first_step || !engine_rst_n)
+      capture_fault_rise |-> capture_age >= AGE_WIDTH'(WATCHDOG_CYCLES))
+  else $error("capture fault before its watchdog expired");
+
+  mode_fault_not_early :
+  assert property (@(posedge step_clk) disable iff (first_step || !engine_rst_n)
+      mode_fault_rise |-> mode_age >= AGE_WIDTH'(WATCHDOG_CYCLES))
+  else $error("test mode fault before its watchdog expired");
+
+  capture_fault_in_time :
+  assert property (@(posedge step_clk) disable iff (first_step || !engine_rst_n)
+      capture_overdue |-> done_fault)
+  else $error("capture without done not reported in time");
 `endif
 
 endmodule

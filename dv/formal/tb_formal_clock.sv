@@ -6,6 +6,7 @@ module tb_formal_clock;
 
   logic                         step_clk = 1'b0;
   logic                         func_tick;
+  logic                         func_stop;
   logic                         engine_tick;
   logic                         bist_rst_in_n;
   logic                         test_mode;
@@ -16,6 +17,7 @@ module tb_formal_clock;
   clb_formal_clock u_harness (
       .step_clk         (step_clk),
       .func_tick        (func_tick),
+      .func_stop_pin    (func_stop),
       .engine_tick      (engine_tick),
       .bist_rst_in_n_pin(bist_rst_in_n),
       .test_mode_pin    (test_mode),
@@ -25,11 +27,28 @@ module tb_formal_clock;
   );
 
   // random stimulus
-  // Mode changes and resets are rare so that shifts and captures run.
-  logic test_mode_level = 1'b0;
+  // Mode changes, resets and func_clk stops are rare so that shifts and captures run. A stop
+  // lasts long enough for the watchdogs to fire.
+  logic        test_mode_level = 1'b0;
+  int unsigned stop_steps = 0;
+
+  // the harness takes the pulse count in its first step, before the first falling edge
+  initial begin
+    func_tick     = 1'b0;
+    func_stop     = 1'b0;
+    engine_tick   = 1'b0;
+    bist_rst_in_n = 1'b1;
+    test_mode     = 1'b0;
+    shift_en      = 1'b0;
+    capture_req   = 1'b0;
+    pulse_count   = PULSE_FIELD_WIDTH'($urandom);
+  end
 
   always @(negedge step_clk) begin
     if (($urandom % 512) == 0) test_mode_level <= !test_mode_level;
+    if (stop_steps != 0) stop_steps <= stop_steps - 1;
+    else if (($urandom % 1500) == 0) stop_steps <= $urandom_range(200, 20);
+    func_stop     <= stop_steps != 0;
     func_tick     <= 1'($urandom);
     engine_tick   <= 1'($urandom);
     bist_rst_in_n <= ($urandom % 2000) != 0;
@@ -45,8 +64,21 @@ module tb_formal_clock;
 
   always @(posedge u_harness.slow_latched) slow_openings++;
 
+  int unsigned capture_faults = 0;
+  int unsigned mode_faults = 0;
+  int unsigned dropped_requests = 0;
+
   always @(posedge u_harness.fast_latched) begin
     if (u_harness.capture_req) capture_openings++;
+  end
+
+  always @(posedge u_harness.done_fault) capture_faults++;
+
+  always @(posedge u_harness.u_controller.mode_fault_q) mode_faults++;
+
+  always @(posedge step_clk) begin
+    if (u_harness.request_unserved && u_harness.u_controller.fast_state_q == 3'd0)
+      dropped_requests++;
   end
 
   initial begin
@@ -55,7 +87,10 @@ module tb_formal_clock;
       #5 step_clk = 1'b0;
     end
     $display("slow gate openings %0d, capture openings %0d", slow_openings, capture_openings);
+    $display("capture faults %0d, mode faults %0d, requests dropped on leaving %0d",
+             capture_faults, mode_faults, dropped_requests);
     if (slow_openings == 0 || capture_openings == 0) $error("no shift or no capture reached");
+    if (capture_faults == 0 || mode_faults == 0) $error("no watchdog fault reached");
     $display("PASS tb_formal_clock");
     $finish;
   end
