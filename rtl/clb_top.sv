@@ -97,6 +97,7 @@ module clb_top
   tap_state_e   tap_state;
   logic         bsr_tdo;
   logic         lbist_safe;
+  pin_control_t pin_control;
 
   clb_tap #(
       .IDCODE(IDCODE)
@@ -110,6 +111,7 @@ module clb_top
       .bist_rst_n     (bist_rst_n),
       .instruction    (instruction),
       .tap_state      (tap_state),
+      .pin_control    (pin_control),
       .bsr_tdo        (bsr_tdo),
       .requester_rst_n(tap_requester_rst_n),
       .engine_req     (tap_req),
@@ -128,6 +130,7 @@ module clb_top
       .tdi              (tdi),
       .instruction      (instruction),
       .tap_state        (tap_state),
+      .pin_control      (pin_control),
       .bsr_tdo          (bsr_tdo),
       .lbist_safe       (lbist_safe),
       .core_out         (core_out),
@@ -180,6 +183,7 @@ module clb_top
   logic            [RING_WIDTH-1:0] signature;
   logic                            test_active;
   logic           [NUM_DOMAINS-1:0] clock_fault_set;
+  logic           [NUM_DOMAINS-1:0] mode_open;
 
   clb_csr #(
       .NUM_CHAINS  (NUM_CHAINS),
@@ -341,6 +345,7 @@ module clb_top
         .capture_req (capture_req[d]),
         .pulse_count (cfg.pulses[d]),
         .test_ack    (test_ack[d]),
+        .mode_open   (mode_open[d]),
         .capture_done(capture_done[d]),
         .fast_idle   (fast_idle[d]),
         .fault_set   (clock_fault_set[d]),
