@@ -364,6 +364,7 @@ module tb;
   `include "tb_tests_cs.svh"
   `include "tb_tests_review.svh"
   `include "tb_tests_race.svh"
+  `include "tb_tests_fault.svh"
   `include "tb_tests_cover.svh"
 
   initial begin
