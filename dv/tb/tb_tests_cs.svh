@@ -33,6 +33,7 @@
   channel_word_t cs_expect_known[int];
   int cs_expect_tag[int];
   channel_word_t cs_seen[int];
+  channel_word_t cs_seen_known[int];
   int cs_unload_checked = 0;
   int cs_known_bits = 0;
   int cs_scan_out_errors = 0;
@@ -60,6 +61,7 @@
       cs_expect_known.delete(cycle);
       cs_expect_tag.delete(cycle);
       cs_seen[tag] = scan_out;
+      cs_seen_known[tag] = known;
     end
     if ((scan_out & known) === (expected & known)) begin
       if (listed) begin
@@ -406,18 +408,24 @@
     end
     cs_finish("mask code");
 
-    // every channel known wherever the code masks the X source
+    // Every channel is known wherever the code masks the X source, except where a capture has
+    // carried the X into a neighbouring chain, which the model predicts.
     foreach (ops[p]) begin
       bit masked = ops[p] == MASK_OP_MASK_ALL || (ops[p] == MASK_OP_MASK_ONE &&
           indexes[p] == x_chain) || (ops[p] == MASK_OP_OBSERVE_ONE && indexes[p] != x_chain);
+      int model_known = 0;
       unload_known[p] = 0;
-      for (int s = 0; s < cfg.length; s++)
-        if (cs_seen.exists((p + 1) * 65536 + s) && !$isunknown(cs_seen[(p+1)*65536+s]))
-          unload_known[p]++;
+      for (int s = 0; s < cfg.length; s++) begin
+        int tag = (p + 1) * 65536 + s;
+        if (!cs_seen.exists(tag)) continue;
+        if (!$isunknown(cs_seen[tag])) unload_known[p]++;
+        if (cs_seen_known[tag] == '1) model_known++;
+      end
       if (masked)
-        check(unload_known[p] == cfg.length,
-              $sformatf("unload %0d under code %s %0d: %0d of %0d cycles known", p + 1,
-                        ops[p].name(), indexes[p], unload_known[p], cfg.length));
+        check(unload_known[p] == model_known,
+              $sformatf("unload %0d under code %s %0d: %0d of %0d cycles known, model %0d",
+                        p + 1, ops[p].name(), indexes[p], unload_known[p], cfg.length,
+                        model_known));
     end
     cs_report("mask code");
   endtask
