@@ -836,6 +836,34 @@ reached both orders, with 19 to 29 trials in each, and the runs ended by STOP
 had ``cut_scan_en`` high for 1 to 6 cycles, for one cycle in 5 to 14 trials of
 each sweep.
 
+Two more tests in ``dv/tb/tb_tests_fault.svh`` cover DR-14. Domains d and
+d + 1 capture in SEQUENTIAL mode with 4 and 2 pulses, and ``func_clk[d]`` stops
+in a capture window, with a window of 2000 cycles that outlasts the capture
+watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``capture_fault_lbist``
+     - The clock stops at the fall of ``cut_scan_en`` before the request, and
+       in a second run after two of the four pulses. The run must end with DONE
+       and FAIL, CLOCK_ERROR and the domain's DOMAIN_FAULT bit, and no
+       CAPTURE_TIMEOUT, and domain d + 1 must not pulse. TEST_ACTIVE must read
+       0 and START must be refused while the fault is held. When the clock
+       resumes, the domain must give the rest of its pulses, 4 in all, from
+       ``func_clk`` alone, and TEST_ACTIVE must return. A run against the model
+       follows
+   * - ``capture_fault_cs``
+     - Two loads of a compressed-scan run, then the clock stops after two
+       pulses of the third load's capture. The run must end as if STOP had been
+       written, with no result, and the rest as in ``capture_fault_lbist``. A
+       new compressed-scan run must then match the model
+
+Every ``dom_clk`` pulse is checked throughout to come whole from one of its
+two clocks.
+
 On the register file before the rules of DR-13, ``race_mode_start`` failed in
 the small build: with TEST_MODE = 0 from the TAP and START from the APB, both
 writes were accepted at several offsets from 10 to 17 ns, and ``cut_scan_en``
@@ -888,7 +916,10 @@ early rise.
      - One code per pattern (MASK_ONE, OBSERVE_ONE, MASK_ALL, NONE), with an X
        source on a chain that most codes mask and a second one masked by its
        MASK bit. Every unload whose code masks the X source must be known in
-       every cycle (four-state simulator only).
+       as many cycles as the model predicts (four-state simulator only). A
+       capture can carry the X into the chain below the source, whose capture
+       reads it, so a masked source does not always give a fully known
+       unload.
    * - ``cs_init_cycles``
      - START refused with CONFIG_ERROR one below the mask code's cycle count.
        Loads at the minimum (2 large, 3 small) and at 200, a pin that falls
