@@ -31,7 +31,7 @@ Clayton-LBIST is a hybrid logic BIST and scan-compression subsystem in SystemVer
 
 ## Features
 
-- 64-bit primitive ring generator with seed load and tester channel injection
+- 64-bit primitive ring generator in ring form (one feedback connection per stage at most), with seed load and tester channel injection
 - four-group hold register with toggle control at update probabilities 1 to 1/16
 - XOR3 phase shifter from a generated table with a phase separation of at least 4111 cycles
 - static and per-pattern X masking, XOR compactor and 64-bit MISR
