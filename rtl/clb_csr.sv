@@ -229,9 +229,66 @@ module clb_csr
     return target;
   endfunction
 
-  target_t target;
+  // start check
+  logic lbist_config_valid;
+  logic compressed_config_valid;
+  logic toggle_config_valid;
+  logic config_valid;
 
-  assign target = decode(access.addr);
+  assign lbist_config_valid = cfg.chain_length != '0 &&
+      cfg.chain_length <= CHAIN_LENGTH_WIDTH'(MAX_CHAIN_LENGTH) &&
+      cfg.pattern_count != '0 && cfg.seed != '0;
+  assign compressed_config_valid = cfg.init_cycles >= INIT_CYCLES_WIDTH'(CODE_CYCLES);
+  assign toggle_config_valid = cfg.toggle_weight <= TOGGLE_WEIGHT_WIDTH'(MAX_TOGGLE_WEIGHT) &&
+      (!cfg.toggle_enable || cfg.toggle_weight == '0 || cfg.toggle_seed != '0);
+  assign config_valid = cfg.test_mode && test_active && toggle_config_valid &&
+      (cfg.mode == MODE_LBIST ? lbist_config_valid : compressed_config_valid);
+
+  // write checks
+  // Each master's request is decoded and checked before the arbiter picks one, because its
+  // payload is stable long before the request is valid and only the pick is late in the cycle.
+  typedef struct packed {
+    target_t target;
+    logic    start;
+    logic    stop;
+    logic    refused;
+    logic    enable;
+    logic    mask_enable;
+  } check_t;
+
+  function automatic check_t check_request(access_req_t request, logic engine_busy,
+                                           logic start_allowed, logic mode_locked);
+    check_t result;
+    logic   start_bit;
+    logic   stop_bit;
+    logic   mode_write;
+    result.target = decode(request.addr);
+    start_bit = request.wdata[COMMAND_START_BIT] && request.wstrb[COMMAND_START_BIT/8];
+    stop_bit = request.wdata[COMMAND_STOP_BIT] && request.wstrb[COMMAND_STOP_BIT/8];
+    mode_write = result.target.ctrl && request.wstrb[0];
+    result.start = request.write && result.target.command && start_bit && !stop_bit;
+    result.stop = request.write && result.target.command && stop_bit;
+    result.refused = request.write &&
+        (result.target.read_only || (result.target.locked && engine_busy) ||
+         (mode_write && mode_locked) || (result.start && (engine_busy || !start_allowed)));
+    result.enable = request.write && result.target.mapped && !result.refused;
+    result.mask_enable = request.write && result.target.in_mask && !engine_busy;
+    return result;
+  endfunction
+
+  check_t  tap_check;
+  check_t  apb_check;
+  check_t  check;
+
+  // the write checks have used the rest of the decode
+  /* verilator lint_off UNUSEDSIGNAL */
+  target_t target;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tap_check = check_request(tap_access, busy, config_valid, mode_change_open);
+  assign apb_check = check_request(apb_access, busy, config_valid, mode_change_open);
+  assign check     = tap_valid ? tap_check : apb_check;
+  assign target    = check.target;
 
   // read
   logic [DATA_WIDTH-1:0] read_value;
@@ -295,31 +352,12 @@ module clb_csr
     endcase
   end
 
-  // start check
-  logic lbist_config_valid;
-  logic compressed_config_valid;
-  logic toggle_config_valid;
-  logic config_valid;
-
-  assign lbist_config_valid = cfg.chain_length != '0 &&
-      cfg.chain_length <= CHAIN_LENGTH_WIDTH'(MAX_CHAIN_LENGTH) &&
-      cfg.pattern_count != '0 && cfg.seed != '0;
-  assign compressed_config_valid = cfg.init_cycles >= INIT_CYCLES_WIDTH'(CODE_CYCLES);
-  assign toggle_config_valid = cfg.toggle_weight <= TOGGLE_WEIGHT_WIDTH'(MAX_TOGGLE_WEIGHT) &&
-      (!cfg.toggle_enable || cfg.toggle_weight == '0 || cfg.toggle_seed != '0);
-  assign config_valid = cfg.test_mode && test_active && toggle_config_valid &&
-      (cfg.mode == MODE_LBIST ? lbist_config_valid : compressed_config_valid);
-
   // write rules
   logic [DATA_WIDTH-1:0] byte_mask;
   logic [DATA_WIDTH-1:0] write_data;
   logic [DATA_WIDTH-1:0] written;
-  logic                  start_bit;
-  logic                  stop_bit;
-  logic                  start_request;
   logic                  start_accept;
   logic                  mode_write;
-  logic                  write_refused;
   logic                  write_enable;
   logic                  mask_write;
   logic                  config_refused;
@@ -333,21 +371,15 @@ module clb_csr
 
   assign write_data = access.wdata & byte_mask;
   assign written = (read_value & ~byte_mask) | write_data;
-  assign start_bit = write_data[COMMAND_START_BIT];
-  assign stop_bit = write_data[COMMAND_STOP_BIT];
-  assign start_request = target.command && start_bit && !stop_bit;
   assign mode_write = target.ctrl && access.wstrb[0];
-  assign write_refused = access.write &&
-      (target.read_only || (target.locked && busy) || (mode_write && mode_change_open) ||
-       (start_request && (busy || !config_valid)));
-  assign write_enable = served && access.write && target.mapped && !write_refused;
-  assign mask_write = served && access.write && target.in_mask && !busy;
-  assign config_refused = served && access.write && start_request && !busy && !config_valid;
-  assign start_accept = served && access.write && start_request && !busy && config_valid;
+  assign write_enable = served && check.enable;
+  assign mask_write = served && check.mask_enable;
+  assign config_refused = served && check.start && !busy && !config_valid;
+  assign start_accept = served && check.start && !busy && config_valid;
   assign status_clear = write_enable && target.status ? write_data & STATUS_W1C_MASK : '0;
 
   assign response = '{
-          error: !target.mapped || write_refused,
+          error: !target.mapped || check.refused,
           rdata: access.write || !target.mapped ? '0 : read_value
       };
 
@@ -360,7 +392,7 @@ module clb_csr
       stop_q  <= 1'b0;
     end else begin
       start_q <= start_accept;
-      stop_q  <= served && access.write && target.command && stop_bit;
+      stop_q  <= served && check.stop;
     end
   end
 
