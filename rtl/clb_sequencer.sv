@@ -74,17 +74,40 @@ module clb_sequencer
   end
 
   // configuration terms
+  // The compares are registered, which keeps them out of the next-phase logic. The
+  // configuration cannot change from the cycle in which the register file serves START, one
+  // cycle before the sequencer takes it, until the run ends.
   logic   lbist;
   logic   settle_zero;
   logic   window_zero;
+  logic   chain_one;
+  logic   settle_one;
+  logic   window_one;
+  logic   init_one;
   count_t chain_length;
   count_t settle_length;
   count_t window_length;
   count_t init_length;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_zero <= 1'b1;
+      window_zero <= 1'b1;
+      chain_one   <= 1'b0;
+      settle_one  <= 1'b0;
+      window_one  <= 1'b0;
+      init_one    <= 1'b0;
+    end else begin
+      settle_zero <= cfg.se_settle == '0;
+      window_zero <= cfg.capture_window == '0;
+      chain_one   <= cfg.chain_length == CHAIN_LENGTH_WIDTH'(1);
+      settle_one  <= cfg.se_settle == SE_SETTLE_WIDTH'(1);
+      window_one  <= cfg.capture_window == CAPTURE_WINDOW_WIDTH'(1);
+      init_one    <= cfg.init_cycles == INIT_CYCLES_WIDTH'(1);
+    end
+  end
+
   assign lbist         = cfg.mode == MODE_LBIST;
-  assign settle_zero   = cfg.se_settle == '0;
-  assign window_zero   = cfg.capture_window == '0;
   assign chain_length  = cfg.chain_length;
   assign settle_length = count_t'(cfg.se_settle);
   assign window_length = count_t'(cfg.capture_window);
@@ -294,7 +317,20 @@ module clb_sequencer
     endcase
   end
 
-  assign length_one = length_next == count_t'(1);
+  always_comb begin
+    case (phase_next)
+      PHASE_SHIFT: length_one = chain_one;
+      PHASE_LEAD_SETTLE, PHASE_SETTLE_LOW, PHASE_SETTLE_HIGH: length_one = settle_one;
+      PHASE_CAPTURE: length_one = window_one;
+      PHASE_WAIT, PHASE_INIT: length_one = init_one;
+      PHASE_SCAN: begin
+        if (!settle_zero) length_one = settle_one;
+        else if (!window_zero) length_one = window_one;
+        else length_one = init_one;
+      end
+      default: length_one = 1'b1;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -493,6 +529,12 @@ module clb_sequencer
 
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_start |-> !busy_q);
+
+  config_settled_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_start |-> $stable(cfg));
+
+  config_static_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> $stable(cfg));
 
   init_covers_code :
   assert property (@(posedge clk) disable iff (!rst_n)

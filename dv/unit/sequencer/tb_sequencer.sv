@@ -1467,8 +1467,10 @@ module tb_sequencer;
     latency_high = c.latency_high;
     static_mask  = '0;
 
+    // the register file holds the configuration for a cycle before START reaches the sequencer
     @(negedge clk);
-    cfg       = c.fields();
+    cfg = c.fields();
+    @(negedge clk);
     cmd_start = 1'b1;
     @(negedge clk);
     cmd_start = 1'b0;
