@@ -192,6 +192,15 @@ module clb_csr
     logic                        command;
     logic                        status;
     logic                        irq_enable;
+    logic                        chain_cfg;
+    logic                        pattern_count;
+    logic                        capture_cfg;
+    logic                        pulse_cfg;
+    logic                        toggle_cfg;
+    logic                        seed_low;
+    logic                        seed_high;
+    logic                        expect_low;
+    logic                        expect_high;
     logic                        in_mask;
     logic [MASK_INDEX_WIDTH-1:0] mask_index;
   } target_t;
@@ -214,9 +223,42 @@ module clb_csr
       end
       ADDR_IRQ_ENABLE: target.irq_enable = 1'b1;
       ADDR_STATUS: target.status = 1'b1;
-      ADDR_CHAIN_CFG, ADDR_PATTERN_COUNT, ADDR_CAPTURE_CFG, ADDR_PULSE_CFG, ADDR_TOGGLE_CFG,
-          ADDR_SEED_LO, ADDR_SEED_HI, ADDR_EXPECT_LO, ADDR_EXPECT_HI:
-      target.locked = 1'b1;
+      ADDR_CHAIN_CFG: begin
+        target.locked    = 1'b1;
+        target.chain_cfg = 1'b1;
+      end
+      ADDR_PATTERN_COUNT: begin
+        target.locked        = 1'b1;
+        target.pattern_count = 1'b1;
+      end
+      ADDR_CAPTURE_CFG: begin
+        target.locked      = 1'b1;
+        target.capture_cfg = 1'b1;
+      end
+      ADDR_PULSE_CFG: begin
+        target.locked    = 1'b1;
+        target.pulse_cfg = 1'b1;
+      end
+      ADDR_TOGGLE_CFG: begin
+        target.locked     = 1'b1;
+        target.toggle_cfg = 1'b1;
+      end
+      ADDR_SEED_LO: begin
+        target.locked   = 1'b1;
+        target.seed_low = 1'b1;
+      end
+      ADDR_SEED_HI: begin
+        target.locked    = 1'b1;
+        target.seed_high = 1'b1;
+      end
+      ADDR_EXPECT_LO: begin
+        target.locked     = 1'b1;
+        target.expect_low = 1'b1;
+      end
+      ADDR_EXPECT_HI: begin
+        target.locked      = 1'b1;
+        target.expect_high = 1'b1;
+      end
       default: begin
         if (addr >= ADDR_MASK_BASE && offset < word_addr_t'(MASK_WORDS)) begin
           target.locked  = 1'b1;
@@ -419,34 +461,31 @@ module clb_csr
     if (!rst_n) begin
       cfg <= '0;
     end else if (write_enable) begin
-      case (access.addr)
-        ADDR_CTRL: begin
-          cfg.mode      <= test_mode_e'(written[CTRL_MODE_BIT]);
-          cfg.test_mode <= written[CTRL_TEST_MODE_BIT];
-        end
-        ADDR_CHAIN_CFG: begin
-          cfg.chain_length <= written[CHAIN_CFG_LENGTH_LSB+:CHAIN_LENGTH_WIDTH];
-          cfg.se_settle    <= written[CHAIN_CFG_SE_SETTLE_LSB+:SE_SETTLE_WIDTH];
-          cfg.init_cycles  <= written[CHAIN_CFG_INIT_CYCLES_LSB+:INIT_CYCLES_WIDTH];
-        end
-        ADDR_PATTERN_COUNT: cfg.pattern_count <= written[PATTERN_COUNT_WIDTH-1:0];
-        ADDR_CAPTURE_CFG: begin
-          cfg.capture_window <= written[CAPTURE_CFG_WINDOW_LSB+:CAPTURE_WINDOW_WIDTH];
-          cfg.capture_mode <= capture_mode_e'(written[CAPTURE_CFG_MODE_BIT]);
-          cfg.domain_enable[NUM_DOMAINS-1:0] <= written[CAPTURE_CFG_DOMAIN_ENABLE_LSB+:NUM_DOMAINS];
-        end
-        ADDR_PULSE_CFG: cfg.pulses[NUM_DOMAINS-1:0] <= written[PULSE_CFG_WIDTH-1:0];
-        ADDR_TOGGLE_CFG: begin
-          cfg.toggle_enable <= written[TOGGLE_CFG_ENABLE_BIT];
-          cfg.toggle_weight <= written[TOGGLE_CFG_WEIGHT_LSB+:TOGGLE_WEIGHT_WIDTH];
-          cfg.toggle_seed   <= written[TOGGLE_CFG_SEED_LSB+:TOGGLE_WIDTH];
-        end
-        ADDR_SEED_LO: cfg.seed[DATA_WIDTH-1:0] <= written;
-        ADDR_SEED_HI: cfg.seed[RING_WIDTH-1:DATA_WIDTH] <= written;
-        ADDR_EXPECT_LO: cfg.expect_signature[DATA_WIDTH-1:0] <= written;
-        ADDR_EXPECT_HI: cfg.expect_signature[RING_WIDTH-1:DATA_WIDTH] <= written;
-        default: ;
-      endcase
+      if (target.ctrl) begin
+        cfg.mode      <= test_mode_e'(written[CTRL_MODE_BIT]);
+        cfg.test_mode <= written[CTRL_TEST_MODE_BIT];
+      end
+      if (target.chain_cfg) begin
+        cfg.chain_length <= written[CHAIN_CFG_LENGTH_LSB+:CHAIN_LENGTH_WIDTH];
+        cfg.se_settle    <= written[CHAIN_CFG_SE_SETTLE_LSB+:SE_SETTLE_WIDTH];
+        cfg.init_cycles  <= written[CHAIN_CFG_INIT_CYCLES_LSB+:INIT_CYCLES_WIDTH];
+      end
+      if (target.pattern_count) cfg.pattern_count <= written[PATTERN_COUNT_WIDTH-1:0];
+      if (target.capture_cfg) begin
+        cfg.capture_window <= written[CAPTURE_CFG_WINDOW_LSB+:CAPTURE_WINDOW_WIDTH];
+        cfg.capture_mode <= capture_mode_e'(written[CAPTURE_CFG_MODE_BIT]);
+        cfg.domain_enable[NUM_DOMAINS-1:0] <= written[CAPTURE_CFG_DOMAIN_ENABLE_LSB+:NUM_DOMAINS];
+      end
+      if (target.pulse_cfg) cfg.pulses[NUM_DOMAINS-1:0] <= written[PULSE_CFG_WIDTH-1:0];
+      if (target.toggle_cfg) begin
+        cfg.toggle_enable <= written[TOGGLE_CFG_ENABLE_BIT];
+        cfg.toggle_weight <= written[TOGGLE_CFG_WEIGHT_LSB+:TOGGLE_WEIGHT_WIDTH];
+        cfg.toggle_seed   <= written[TOGGLE_CFG_SEED_LSB+:TOGGLE_WIDTH];
+      end
+      if (target.seed_low) cfg.seed[DATA_WIDTH-1:0] <= written;
+      if (target.seed_high) cfg.seed[RING_WIDTH-1:DATA_WIDTH] <= written;
+      if (target.expect_low) cfg.expect_signature[DATA_WIDTH-1:0] <= written;
+      if (target.expect_high) cfg.expect_signature[RING_WIDTH-1:DATA_WIDTH] <= written;
     end
   end
 
