@@ -147,6 +147,10 @@ module clb_sequencer
   assign open     = request_q | (seen_q & capture_done & ~done_fault);
   assign open_any = |open;
 
+  // one-hot copies of the datapath phases, set with phase_q
+  logic   shift_phase_q;
+  logic   wait_phase_q;
+
   // effective phase
   // The registered pin decides the cycle it is seen in: a low pin during a scan load is
   // already the first capture cycle, and a high pin while waiting is already init cycle 0.
@@ -157,7 +161,7 @@ module clb_sequencer
 
   assign capture_entry = !settle_zero ? PHASE_SETTLE_LOW :
       !window_zero ? PHASE_CAPTURE : PHASE_WAIT;
-  assign init_first = (phase_q == PHASE_WAIT) && scan_en_q;
+  assign init_first = wait_phase_q && scan_en_q;
   assign load_end = (phase_q == PHASE_SCAN) && !scan_en_q;
 
   always_comb begin
@@ -484,31 +488,50 @@ module clb_sequencer
 
   assign cut_scan_en = scan_phase && test_active;
 
-  assign shift_en = (phase == PHASE_SHIFT) || (phase == PHASE_SCAN);
-
-  // datapath strobes
+  // datapath phases
+  // The phases that strobe the 64-bit datapath registers are also held one-hot in flops, so
+  // that no phase decode sits in front of those enables.
+  logic scan_phase_q;
+  logic init_phase_q;
+  logic scanning;
   logic init_rest;
 
-  assign init_rest = (phase == PHASE_INIT) && !init_first;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_phase_q <= 1'b0;
+      scan_phase_q  <= 1'b0;
+      init_phase_q  <= 1'b0;
+      wait_phase_q  <= 1'b0;
+    end else begin
+      shift_phase_q <= phase_next == PHASE_SHIFT;
+      scan_phase_q  <= phase_next == PHASE_SCAN;
+      init_phase_q  <= phase_next == PHASE_INIT;
+      wait_phase_q  <= phase_next == PHASE_WAIT;
+    end
+  end
+
+  assign scanning  = scan_phase_q && scan_en_q;
+  assign init_rest = init_phase_q;
+  assign shift_en  = shift_phase_q || scanning;
 
   always_comb begin
     dp_ctrl                = '0;
     dp_ctrl.ring_load      = phase == PHASE_LOAD;
     dp_ctrl.ring_clear     = init_first;
     dp_ctrl.ring_advance   = shift_en || init_rest;
-    dp_ctrl.ring_inject    = (phase == PHASE_INIT) || (phase == PHASE_SCAN);
+    dp_ctrl.ring_inject    = init_first || init_phase_q || scanning;
     dp_ctrl.hold_clear     = init_first;
     dp_ctrl.hold_fill      = (phase == PHASE_FILL) || init_rest;
     dp_ctrl.hold_update    = shift_en;
     dp_ctrl.toggle_load    = (phase == PHASE_LOAD) || init_first;
     dp_ctrl.toggle_advance = shift_en;
-    dp_ctrl.code_shift     = phase == PHASE_INIT;
+    dp_ctrl.code_shift     = init_first || init_phase_q;
     dp_ctrl.code_commit    = load_end;
     dp_ctrl.code_mask_all  = started_q && !lbist;
     dp_ctrl.code_none      = phase == PHASE_LOAD;
     dp_ctrl.misr_clear     = phase == PHASE_LOAD;
-    dp_ctrl.compact_valid  = (phase == PHASE_SHIFT) && !first_q;
-    dp_ctrl.scan_out_valid = phase == PHASE_SCAN;
+    dp_ctrl.compact_valid  = shift_phase_q && !first_q;
+    dp_ctrl.scan_out_valid = scanning;
   end
 
 `ifndef SYNTHESIS
@@ -532,6 +555,11 @@ module clb_sequencer
 
   config_settled_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_start |-> $stable(cfg));
+
+  phase_flags_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_phase_q == (phase_q == PHASE_SHIFT) && scan_phase_q == (phase_q == PHASE_SCAN) &&
+      init_phase_q == (phase_q == PHASE_INIT) && wait_phase_q == (phase_q == PHASE_WAIT));
 
   config_static_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> $stable(cfg));
