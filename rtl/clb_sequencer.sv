@@ -149,7 +149,14 @@ module clb_sequencer
 
   // one-hot copies of the datapath phases, set with phase_q
   logic   shift_phase_q;
+  logic   scan_phase_q;
+  logic   init_phase_q;
   logic   wait_phase_q;
+
+  // the same phases combined with the pin, registered with it
+  logic   scanning_q;
+  logic   init_first_q;
+  logic   load_end_q;
 
   // effective phase
   // The registered pin decides the cycle it is seen in: a low pin during a scan load is
@@ -161,8 +168,8 @@ module clb_sequencer
 
   assign capture_entry = !settle_zero ? PHASE_SETTLE_LOW :
       !window_zero ? PHASE_CAPTURE : PHASE_WAIT;
-  assign init_first = wait_phase_q && scan_en_q;
-  assign load_end = (phase_q == PHASE_SCAN) && !scan_en_q;
+  assign init_first = init_first_q;
+  assign load_end = load_end_q;
 
   always_comb begin
     phase = phase_q;
@@ -491,8 +498,6 @@ module clb_sequencer
   // datapath phases
   // The phases that strobe the 64-bit datapath registers are also held one-hot in flops, so
   // that no phase decode sits in front of those enables.
-  logic scan_phase_q;
-  logic init_phase_q;
   logic scanning;
   logic init_rest;
 
@@ -502,15 +507,21 @@ module clb_sequencer
       scan_phase_q  <= 1'b0;
       init_phase_q  <= 1'b0;
       wait_phase_q  <= 1'b0;
+      scanning_q    <= 1'b0;
+      init_first_q  <= 1'b0;
+      load_end_q    <= 1'b0;
     end else begin
       shift_phase_q <= phase_next == PHASE_SHIFT;
       scan_phase_q  <= phase_next == PHASE_SCAN;
       init_phase_q  <= phase_next == PHASE_INIT;
       wait_phase_q  <= phase_next == PHASE_WAIT;
+      scanning_q    <= (phase_next == PHASE_SCAN) && scan_en;
+      init_first_q  <= (phase_next == PHASE_WAIT) && scan_en;
+      load_end_q    <= (phase_next == PHASE_SCAN) && !scan_en;
     end
   end
 
-  assign scanning  = scan_phase_q && scan_en_q;
+  assign scanning  = scanning_q;
   assign init_rest = init_phase_q;
   assign shift_en  = shift_phase_q || scanning;
 
@@ -560,6 +571,11 @@ module clb_sequencer
   assert property (@(posedge clk) disable iff (!rst_n)
       shift_phase_q == (phase_q == PHASE_SHIFT) && scan_phase_q == (phase_q == PHASE_SCAN) &&
       init_phase_q == (phase_q == PHASE_INIT) && wait_phase_q == (phase_q == PHASE_WAIT));
+
+  pin_phases_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scanning_q == (scan_phase_q && scan_en_q) && init_first_q == (wait_phase_q && scan_en_q) &&
+      load_end_q == (scan_phase_q && !scan_en_q));
 
   config_static_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> $stable(cfg));
