@@ -9,7 +9,25 @@ reported there, but do not fail it.
 Failing tests
 -------------
 
-None at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``engine_reset_pulse``
+     - Its TAP part expects ERROR for a write whose acknowledge reached the TAP
+       before the engine-reset flag. The specification now completes such an
+       access with OK, and the write is undone by the reset.
+   * - ``review_reset_read``
+     - Its TAP part expects ERROR or the old value for a read cut by an engine
+       reset before the next ``tck`` edge after Update-DR. The specification
+       now lets an unserved read complete after the reset with the reset
+       value, which takes longer than the test waits.
+   * - ``review_reset_tap_write``
+     - It expects nothing applied after an engine reset that lands before the
+       next ``tck`` edge after Update-DR. The specification now lets an
+       unserved write complete after the reset.
 
 Missed targets
 --------------
@@ -76,19 +94,6 @@ Weaknesses
    * - The unmasked-X half of ``x_sources`` runs only in the four-state
        simulator.
      - Verilator is two-state and cannot carry X.
-   * - A requester reset clears that master's responder in the engine
-       asynchronously.
-     - A ``presetn`` pulse or Test-Logic-Reset that lands within the setup
-       window of the ``bist_clk`` edge at which that master's write is served
-       can apply part of the write. A synchronous clear needs a reset
-       handshake of its own, so that the requester never sees a stale armed
-       state, and is not built.
-   * - A requester's armed synchronizer is cleared asynchronously by
-       ``bist_rst_n`` and feeds the issue and completion logic of several
-       flops.
-     - An engine reset that lands within the setup window of a requester clock
-       edge can leave those flops disagreeing for one cycle, the same kind of
-       hazard as the one the synchronized engine-reset flag removes.
    * - The formal proofs of the access handshake with resets of both sides are
        bounded at 100 steps.
      - The unbounded runs did not finish in 15 minutes. The earlier fault's
@@ -96,10 +101,6 @@ Weaknesses
        is shown by simulation (``review_late_ack``,
        ``review_tap_reset_access``) only. The proofs cover clock ratios up to
        2 (3 for the clock controller).
-   * - The first APB access after an engine reset with a 20 ns tester
-       ``bist_clk`` took 43 to 56 ``pclk`` cycles.
-     - The specification says "about 20" for 400 MHz ``bist_clk`` and gives
-       no bound for a slower one.
    * - Compressed-scan capture with live pins is not tested.
      - The tests load CLAMP so that ``core_in`` stays 0, which the model
        assumes.
