@@ -121,18 +121,6 @@ module clb_formal_access
       .rst_n_out(engine_rst_n)
   );
 
-  // the responder resets with either side, as in the register file
-  logic responder_rst_in_n;
-  logic responder_rst_n;
-
-  assign responder_rst_in_n = engine_rst_n && requester_rst_n;
-
-  clb_reset_sync u_responder_reset_sync (
-      .clk      (bist_clk),
-      .rst_n_in (responder_rst_in_n),
-      .rst_n_out(responder_rst_n)
-  );
-
   // requester
   // The tracked access is the first one taken with track set. It alone
   // carries the marker bit, so every execution of it can be told apart.
@@ -146,8 +134,11 @@ module clb_formal_access
   access_rsp_t done_rsp;
   logic        engine_req;
   access_req_t engine_payload;
+  logic        engine_flush_req;
   logic        engine_ack;
   logic        engine_armed;
+  logic        engine_flush_ack;
+  logic        engine_serve_toggle;
   access_rsp_t engine_rsp;
 
   // Only the APB abandons an access, at its time-out and never in the cycle
@@ -184,21 +175,24 @@ module clb_formal_access
   clb_access_requester #(
       .PAYLOAD_HELD(PAYLOAD_HELD)
   ) u_requester (
-      .clk            (requester_clk),
-      .rst_n          (requester_rst_n),
-      .bist_rst_n     (bist_rst_n),
-      .start          (start),
-      .start_payload  (start_payload),
-      .abandon        (give_up),
-      .pending        (pending),
-      .engine_in_reset(engine_in_reset),
-      .done           (done),
-      .done_rsp       (done_rsp),
-      .engine_req     (engine_req),
-      .engine_payload (engine_payload),
-      .engine_ack     (engine_ack),
-      .engine_armed   (engine_armed),
-      .engine_rsp     (engine_rsp)
+      .clk             (requester_clk),
+      .rst_n           (requester_rst_n),
+      .bist_rst_n      (bist_rst_n),
+      .start           (start),
+      .start_payload   (start_payload),
+      .abandon         (give_up),
+      .pending         (pending),
+      .engine_in_reset (engine_in_reset),
+      .done            (done),
+      .done_rsp        (done_rsp),
+      .engine_req      (engine_req),
+      .engine_payload  (engine_payload),
+      .engine_flush_req(engine_flush_req),
+      .engine_ack      (engine_ack),
+      .engine_armed    (engine_armed),
+      .engine_flush_ack(engine_flush_ack),
+      .engine_toggle   (engine_serve_toggle),
+      .engine_rsp      (engine_rsp)
   );
 
   // responder and serving stub
@@ -219,11 +213,14 @@ module clb_formal_access
 
   clb_access_responder u_responder (
       .clk          (bist_clk),
-      .rst_n        (responder_rst_n),
+      .rst_n        (engine_rst_n),
       .req          (engine_req),
       .payload      (engine_payload),
+      .flush_req    (engine_flush_req),
       .ack          (engine_ack),
       .armed        (engine_armed),
+      .flush_ack    (engine_flush_ack),
+      .serve_toggle (engine_serve_toggle),
       .rsp          (engine_rsp),
       .valid        (valid),
       .valid_payload(valid_payload),
@@ -302,19 +299,23 @@ module clb_formal_access
   end
 
   // tracked access, engine side
+  // A flush acknowledge raised after a requester reset belongs to the flush
+  // of that reset, because a request is issued only after the previous flush
+  // has closed.
   logic [1:0] executions = '0;
+  logic       flushed_after_reset = 1'b0;
   logic       tracked_serve;
   logic       payload_matches;
 
-  assign tracked_serve = serve && valid_payload.wdata[MARKER_BIT];
-  assign payload_matches = valid_payload == tracked_payload ||
-      (requester_reset_seen && valid_payload == {1'b0, tracked_payload[$bits(
-      access_req_t
-  )-2:0]});
+  assign tracked_serve   = serve && valid_payload.wdata[MARKER_BIT];
+  assign payload_matches = valid_payload == tracked_payload;
 
   always_ff @(posedge bist_clk) begin
     if (tracked_serve && executions != 2'd3) begin
       executions <= executions + 1'b1;
+    end
+    if (requester_reset_seen && engine_flush_ack) begin
+      flushed_after_reset <= 1'b1;
     end
   end
 
@@ -324,6 +325,9 @@ module clb_formal_access
 
   never_executed_after_failure :
   assert property (@(posedge bist_clk) !tracked_serve || !reset_failed);
+
+  never_executed_after_flush :
+  assert property (@(posedge bist_clk) !tracked_serve || !flushed_after_reset);
 
   payload_as_issued :
   assert property (@(posedge bist_clk) !tracked_serve || payload_matches);
@@ -351,6 +355,10 @@ module clb_formal_access
   never_executed_after_failure :
   assert property (@(posedge bist_clk) tracked_serve |-> !reset_failed)
   else $error("tracked access executed after its failure was reported");
+
+  never_executed_after_flush :
+  assert property (@(posedge bist_clk) tracked_serve |-> !flushed_after_reset)
+  else $error("tracked access executed after the flush of a requester reset");
 
   payload_as_issued :
   assert property (@(posedge bist_clk) tracked_serve |-> payload_matches)
