@@ -931,11 +931,12 @@ First access after a reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The first access after a reset waits for the flush, and after ``bist_rst_n``
-also for the flag to clear. The bounds below hold for an access started in the
-first cycle of its master after the reset ends, for every synchronizer latency,
-with A the period of the master's clock and B the ``bist_clk`` period. The
-request is issued no later than the time given, and the access then completes
-within the normal bound counted from that issue.
+also for the flag to clear. It then completes without error, unless a later
+reset or the APB time-out ends it. The bounds below hold for every
+synchronizer latency, with A the period of the master's clock and B the
+``bist_clk`` period. The APB transfer starts in the first ``pclk`` cycle after
+the reset ends, and the TAP access is taken at any rising edge of ``tck`` after
+it (no earlier than the fifth after leaving Test-Logic-Reset).
 
 .. list-table::
    :header-rows: 1
@@ -943,17 +944,26 @@ within the normal bound counted from that issue.
    * - Reset
      - Request issued no later than
      - APB at 250 MHz ``pclk`` and 400 MHz ``bist_clk``
+     - TAP access completed after the rising edge of ``tck`` that leaves
+       Update-DR
    * - ``presetn``
      - 11 A + 8 B after ``presetn`` rises
      - PREADY by cycle 21
+     - not affected
    * - ``trst_n`` or Test-Logic-Reset
      - 10 A + 8 B after the rising edge of ``tck`` that leaves
        Test-Logic-Reset
-     - not applicable
+     - not affected
+     - 9 ``tck`` plus 14 ``bist_clk`` periods
    * - ``bist_rst_n``
-     - 19 A + 8 B after ``bist_rst_n`` rises, counting A from the first rising
-       edge of the master's clock after that if the clock was stopped
+     - 19 A + 8 B after ``bist_rst_n`` rises, counting A from the first
+       rising edge of the master's clock after that if the clock was stopped
      - PREADY by cycle 31
+     - 22 ``tck`` plus 14 ``bist_clk`` periods
+
+At 50 MHz TCK and 400 MHz ``bist_clk`` a host that spends 11 TCK cycles in
+Run-Test/Idle after the first Update-DR after Test-Logic-Reset, or 24 after
+``bist_rst_n``, finds the access completed.
 
 LBIST mode
 ----------
