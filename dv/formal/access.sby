@@ -6,11 +6,11 @@ tap_engine_reset bounded
 
 [options]
 bounded: mode bmc
-bounded: depth 100
+bounded: depth 120
 multiclock on
 
 [engines]
-bounded: smtbmc yices
+bounded: abc bmc3
 
 [script]
 apb: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_HELD=1 clb_pkg.sv clb_sync.sv clb_reset_sync.sv clb_access_requester.sv clb_access_responder.sv clb_formal_access.sv --top clb_formal_access

@@ -7,7 +7,7 @@ module clb_formal_access
     parameter bit          REQUESTER_RESETS    = 1'b1,
     parameter int unsigned FREE_BITS           = 2,
     parameter int unsigned MAX_HALF_PERIOD     = 2,
-    parameter int unsigned PROGRESS_LIMIT      = 40
+    parameter int unsigned PROGRESS_LIMIT      = 64
 ) (
     (* gclk *)
     input logic        step_clk,
@@ -83,6 +83,7 @@ module clb_formal_access
 
   logic requester_rst_raw_n;
   logic bist_rst_n;
+  logic flag_rst_n;
   logic requester_rst_n;
   logic engine_rst_n;
   logic soft_reset;
@@ -93,6 +94,16 @@ module clb_formal_access
 
   assign requester_rst_raw_n = !raw_reset && !first_step;
   assign bist_rst_n = bist_rst_in_n && !first_step;
+
+  // In the proof the requester's engine-reset flag is left out of the
+  // first-step reset and so starts free. A set flag only adds a second flush
+  // after power-up, which would take most of the proof depth. The simulation
+  // has no free start values, so there it is reset.
+`ifdef FORMAL
+  assign flag_rst_n = bist_rst_in_n;
+`else
+  assign flag_rst_n = bist_rst_n;
+`endif
 
   // the tap's registered Test-Logic-Reset flag joins trst_n
   if (RAW_REQUESTER_RESET) begin : g_raw_reset
@@ -177,7 +188,7 @@ module clb_formal_access
   ) u_requester (
       .clk             (requester_clk),
       .rst_n           (requester_rst_n),
-      .bist_rst_n      (bist_rst_n),
+      .bist_rst_n      (flag_rst_n),
       .start           (start),
       .start_payload   (start_payload),
       .abandon         (give_up),
