@@ -413,15 +413,17 @@ Register-access handshake
 
 ``clb_formal_access`` contains one ``clb_access_requester`` and one
 ``clb_access_responder``, with the engine reset through ``clb_reset_sync`` as
-in ``clb_top``. The responder is reset by the engine reset and the requester's
-reset, combined and passed through a second ``clb_reset_sync`` as in
-``clb_csr``. The requester is wired either as the APB port has it (reset
-through ``clb_reset_sync``, payload held by the master until the access ends,
-time-out that abandons a pending access) or as the TAP has it (raw ``trst_n``
-joined by a registered Test-Logic-Reset flag, no time-out). A serving stub
-serves every valid request at once or one cycle late, as the arbiter does
-when the other master wins, and answers with the write data as read data and
-a free error bit. ``MAX_HALF_PERIOD`` is 2.
+in ``clb_top``. The responder is reset by the engine reset alone and is
+flushed by the requester, as in ``clb_csr``. The requester is wired either as
+the APB port has it (reset through ``clb_reset_sync``, payload held by the
+master until the access ends, time-out that abandons a pending access) or as
+the TAP has it (raw ``trst_n`` joined by a registered Test-Logic-Reset flag, no
+time-out). A serving stub serves every valid request at once or one cycle
+late, as the arbiter does when the other master wins, and answers with the
+write data as read data and a free error bit. ``MAX_HALF_PERIOD`` is 2. In the
+proof the requester's engine-reset flag is not reset in the first step and
+starts free. A set flag only adds a second flush after power-up, which would
+use most of the depth, and the free start value includes it.
 
 One access, chosen by a free input, is tracked. It alone carries a marker in
 the top data bit, so that every execution of it is seen. The properties are
@@ -437,9 +439,12 @@ about that access.
    * - ``never_executed_after_failure``
      - The engine never serves it after the requester has ended it with the
        error of an engine reset.
+   * - ``never_executed_after_flush``
+     - The engine never serves it once the responder has raised its flush
+       acknowledge after a requester reset.
    * - ``payload_as_issued``
-     - The engine sees the payload that was taken, or after a requester reset
-       the same payload as a read.
+     - The engine sees every bit of the payload that was taken, in the cycle
+       it serves the access.
    * - ``completed_executed_once``
      - An access that ends without error, or with the engine's own error, was
        served exactly once.
@@ -447,7 +452,8 @@ about that access.
      - An access that ends without error returns its own read data.
    * - ``progress_bounded``
      - With no reset of either side after the take, the access ends within
-       40 requester cycles.
+       64 requester cycles, which includes the wait for the flushes after
+       power-up.
 
 Clock controller
 ~~~~~~~~~~~~~~~~
