@@ -145,8 +145,7 @@
     presetn = 1'b1;
     apb_transfer(1'b0, ADDR_IRQ_ENABLE * 4, 0, 0, rdata, error, cycles);
     $display("first apb read after presetn: error %0d after %0d pclk", error, cycles);
-    if (error) apb_transfer(1'b0, ADDR_IRQ_ENABLE * 4, 0, 0, rdata, error, cycles);
-    check(!error, "apb read after presetn failed");
+    check(!error, "first apb read after presetn failed");
     resolve_write(MASTER_APB, ADDR_IRQ_ENABLE, old_value, new_value, rdata);
     stop_traffic();
     check(tap_traffic_errors == 0, "tap accesses failed across presetn");
