@@ -362,6 +362,7 @@ module tb;
 
   `include "tb_tests_cs.svh"
   `include "tb_tests_review.svh"
+  `include "tb_tests_resets.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "reg_reset";

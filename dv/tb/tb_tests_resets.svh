@@ -1,0 +1,709 @@
+  // register access across a reset of one side, and clock controller faults
+
+  // sweep selection
+  // A run takes the points p of a sweep with p mod +slices equal to +sweep, so a long sweep is
+  // split over several short runs and each run still spans the whole window.
+  function automatic bit sweep_selected(int point);
+    return point % plusarg_int("slices", 1) == plusarg_int("sweep", 0);
+  endfunction
+
+  // The functional clocks play no part in the access tests and are slowed there, because
+  // at 1 GHz they take most of the simulation time.
+  task automatic access_test_clocks();
+    bist_half = 500_000 / plusarg_int("bist_mhz", 400);
+    bist_half -= bist_half % 10;
+    for (int d = 0; d < NUM_DOMAINS; d++) set_func_period(d, 20_000 + 40 * d);
+    wait_bist_cycles(4);
+  endtask
+
+  function automatic string reset_source();
+    string source = "presetn";
+    void'($value$plusargs("source=%s", source));
+    return source;
+  endfunction
+
+  // apb write driven by hand and cut by presetn at `at` ps after the setup phase begins, the
+  // pulse spanning `edges` rising edges of pclk and ending after a falling edge
+  task automatic cut_apb_write(int word_addr, logic [31:0] value, int at, int edges,
+                               output bit completed);
+    time cut_time;
+    bit access_phase = 1'b0;
+    completed = 1'b0;
+    @(posedge pclk);
+    #1;
+    cut_time = $time + time'(at);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = APB_ADDR_WIDTH'(word_addr * 4);
+    pwdata = value;
+    pstrb = 4'hF;
+    while (cut_time > $time - 1 + time'(2 * pclk_half)) begin
+      @(posedge pclk);
+      if (access_phase && !completed && pready === 1'b1) begin
+        completed = 1'b1;
+        check(pslverr === 1'b0, "write cut by presetn completed with PSLVERR");
+      end
+      #1;
+      if (completed) begin
+        psel = 1'b0;
+        penable = 1'b0;
+      end else begin
+        penable = 1'b1;
+        access_phase = 1'b1;
+      end
+    end
+    #(cut_time - $time);
+    presetn = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    repeat (edges) @(posedge pclk);
+    @(negedge pclk);
+    presetn = 1'b1;
+  endtask
+
+  // TAP write to SEED_LO cut by five TMS-high clocks straight after Update-DR, with bist_clk held
+  // from before Update-DR and restarted `restart` ps after the edge that enters it
+  task automatic cut_tap_write_held(logic [31:0] value, int restart);
+    @(negedge bist_clk);
+    bist_clock_run = 1'b0;
+    fork
+      begin
+        int updates = tap_updates_dr;
+        wait (tap_updates_dr != updates);
+        #(restart);
+        bist_clock_run = 1'b1;
+      end
+      review_tap_cut_write(1'b0, 0, 0, 0, value);
+    join
+  endtask
+
+  // TAP write to SEED_LO cut by five TMS-high clocks straight after Update-DR, the first of
+  // them late by `delay` ps
+  // A slow bist_clk serves the write only after the earliest Test-Logic-Reset, so the reset is
+  // moved by a longer low phase of tck instead of a held bist_clk.
+  task automatic cut_tap_write_late(logic [31:0] value, int delay);
+    logic [63:0] data_in = {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_SEED_LO), value};
+    logic bit_out;
+    tap_set_ir(IR_REG_ACCESS);
+    tap_walk(TAP_SHIFT_DR, 1'b0);
+    for (int i = 0; i < REG_ACCESS_DR_WIDTH; i++)
+      tap_step(i == REG_ACCESS_DR_WIDTH - 1, data_in[i], bit_out);
+    review_tck_cycle(1'b1, 0);
+    review_tck_cycle(1'b1, delay);
+    repeat (4) review_tck_cycle(1'b1, 0);
+    check(tap_state == TAP_RESET, "tap table not in Test-Logic-Reset after the cut");
+  endtask
+
+  // DR-11: a write that flips every bit of SEED_LO, cut by its master's reset in the
+  // synchronizer window, then at once a write of SEED_HI from the same master
+  task automatic test_reset_write_cut();
+    string source = reset_source();
+    int points;
+    int step;
+    int latency = 0;
+    int counts[2] = '{0, 0};
+    logic [31:0] rdata;
+    bit error;
+    int cycles;
+    access_test_clocks();
+    if (source != "presetn" && source != "trst" && source != "tms") begin
+      fail({"unknown +source=", source});
+      return;
+    end
+
+    // span of the sweep
+    if (source == "presetn") begin
+      for (int i = 0; i < 8; i++) begin
+        review_apb_raw(1'b1, ADDR_SEED_LO, $urandom, rdata, error, cycles);
+        if (cycles > latency) latency = cycles;
+      end
+      step = bist_half / 4 > 1000 ? bist_half / 4 : 1000;
+      points = (latency + 2) * 2 * pclk_half / step;
+    end else if (source == "trst") begin
+      points = 24;
+      step = (8 * tck_half + 12 * bist_half + 40_000) / points / 10 * 10;
+    end else begin
+      points = 20;
+      step = (bist_half < 5000 ? 6 * tck_half + 12 * bist_half + 40_000 :
+              12 * bist_half + 40_000) / points / 10 * 10;
+    end
+    $display("write cut by %s, bist_clk half %0d ps: %0d points %0d ps apart%s", source,
+             bist_half, points, step,
+             source == "presetn" ? $sformatf(", write latency %0d pclk", latency) : "");
+
+    for (int p = 0; p < points; p++) begin
+      int at = p * step + 10 * ($urandom % (step / 10));
+      string label = $sformatf("%s %0d ps into a write of SEED_LO, bist_clk half %0d ps", source,
+                               at, bist_half);
+      logic [31:0] value_old = $urandom;
+      logic [31:0] value_new = ~value_old;
+      logic [31:0] value_other = value_old ^ 32'h00FF_FF00;
+      logic [31:0] value_later = value_old ^ 32'h0F0F_0F0F;
+      logic [31:0] seen_low;
+      logic [31:0] seen_high;
+      bit completed = 1'b0;
+      if (!sweep_selected(p)) continue;
+      review_write_ok(ADDR_SEED_LO, value_old, label);
+      review_write_ok(ADDR_SEED_HI, ~value_other, label);
+
+      // cut, then the next access from the same master at once
+      if (source == "presetn") begin
+        cut_apb_write(ADDR_SEED_LO, value_new, at, 1 + p % 2, completed);
+        review_apb_raw(1'b1, ADDR_SEED_HI, value_other, rdata, error, cycles);
+        check(!error, $sformatf("%s: first write after presetn ended with PSLVERR after %0d pclk",
+                                label, cycles));
+        review_apb_raw(1'b0, ADDR_SEED_LO, 32'd0, seen_low, error, cycles);
+        check(!error, $sformatf("%s: read of SEED_LO ended with PSLVERR", label));
+        review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, seen_high, error, cycles);
+        check(!error, $sformatf("%s: read of SEED_HI ended with PSLVERR", label));
+      end else begin
+        logic [63:0] words[3];
+        logic [63:0] captured[3];
+        if (source == "trst") review_tap_cut_write(1'b1, at, 0, 0, value_new);
+        else if (bist_half < 5000) cut_tap_write_held(value_new, at);
+        else cut_tap_write_late(value_new, at);
+        words[0] = {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_SEED_HI), value_other};
+        words[1] = 64'(ADDR_SEED_LO) << DATA_WIDTH;
+        words[2] = 64'(ADDR_ID) << DATA_WIDTH;
+        tap_set_ir(IR_REG_ACCESS);
+        foreach (words[i]) begin
+          tap_scan(1'b0, REG_ACCESS_DR_WIDTH, words[i], captured[i]);
+          tap_idle(tap_access_idle() + (i == 0 ? 16 : 0));
+        end
+        check(captured[1][33:32] == ACCESS_OK,
+              $sformatf("%s: first write after Test-Logic-Reset status %0d", label,
+                        captured[1][33:32]));
+        check(captured[2][33:32] == ACCESS_OK,
+              $sformatf("%s: tap read of SEED_LO status %0d", label, captured[2][33:32]));
+        seen_low = captured[2][31:0];
+        review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, seen_high, error, cycles);
+        check(!error, $sformatf("%s: apb read of SEED_HI ended with PSLVERR", label));
+        review_apb_raw(1'b0, ADDR_SEED_LO, 32'd0, rdata, error, cycles);
+        check(!error && rdata === seen_low,
+              $sformatf("%s: apb read of SEED_LO %08h, tap read %08h", label, rdata, seen_low));
+      end
+
+      // whole old or new value, and no payload of another access
+      check(seen_low === value_old || seen_low === value_new,
+            $sformatf("%s: SEED_LO reads %08h, neither old %08h nor new %08h", label, seen_low,
+                      value_old, value_new));
+      check(!completed || seen_low === value_new,
+            $sformatf("%s: write completed without error but SEED_LO reads %08h", label,
+                      seen_low));
+      check(seen_high === value_other,
+            $sformatf("%s: SEED_HI reads %08h after the next write of %08h", label, seen_high,
+                      value_other));
+      counts[seen_low === value_new]++;
+
+      // nothing applied twice or late
+      review_write_ok(ADDR_SEED_LO, value_later, label);
+      wait_pclk_cycles(40 + 6 * bist_half / pclk_half);
+      review_expect_value(ADDR_SEED_LO, value_later, {label, ", later"});
+      review_expect_value(ADDR_SEED_HI, value_other, {label, ", later"});
+    end
+    $display("write cut by %s, bist_clk half %0d ps: new value %0d, old value %0d", source,
+             bist_half, counts[1], counts[0]);
+    check(counts[0] + counts[1] > 0, "no point of the sweep was run");
+  endtask
+
+  // DR-12: bist_rst_n across the acknowledge of a read of a nonzero SEED_HI
+  task automatic read_ack_apb(logic [31:0] value, output int counts[2]);
+    logic [31:0] rdata;
+    bit error;
+    int cycles;
+    int shortest = APB_TIMEOUT_CYCLES;
+    int longest = 0;
+    int first;
+    int last;
+    counts = '{0, 0};
+    review_write_ok(ADDR_SEED_HI, value, "latency");
+    for (int i = 0; i < 12; i++) begin
+      review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, rdata, error, cycles);
+      if (cycles < shortest) shortest = cycles;
+      if (cycles > longest) longest = cycles;
+    end
+    first = shortest > 6 ? 4 * (shortest - 6) : 0;
+    last = 4 * (longest + 1);
+    $display("apb read of SEED_HI, bist_clk half %0d ps: %0d to %0d pclk, pulses %0d to %0d ns",
+             bist_half, shortest, longest, first, last);
+    for (int at = first; at <= last; at++) begin
+      string label = $sformatf("apb read, bist_rst_n %0d ps after PSEL, bist_clk half %0d ps",
+                               at * pclk_half / 2, bist_half);
+      int width = at % 2 == 0 ? 1000 : 2 * bist_half;
+      if (!sweep_selected(at - first)) continue;
+      review_write_ok(ADDR_SEED_HI, value, label);
+      fork
+        review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, rdata, error, cycles);
+        begin
+          wait (psel === 1'b1);
+          #(at * pclk_half / 2);
+          review_engine_pulse(width);
+        end
+      join
+      check(error || rdata === value,
+            $sformatf("%s: read gave %08h without error after %0d pclk, expected %08h", label,
+                      rdata, cycles, value));
+      counts[!error]++;
+      review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, rdata, error, cycles);
+      check(!error && rdata === 32'd0,
+            $sformatf("%s: next read gave %08h error %0d after %0d pclk, expected 0", label,
+                      rdata, error, cycles));
+    end
+  endtask
+
+  task automatic read_ack_tap(logic [31:0] value, output int counts[2]);
+    int points = 24;
+    int step = (8 * tck_half + 12 * bist_half + 20_000) / points / 10 * 10;
+    logic [31:0] rdata;
+    logic [63:0] data_out;
+    logic [1:0] status;
+    bit error;
+    counts = '{0, 0};
+    for (int p = 0; p < points; p++) begin
+      int at = p * step + 10 * ($urandom % (step / 10));
+      string label = $sformatf("tap read, bist_rst_n %0d ps after Update-DR, bist_clk half %0d ps",
+                               at, bist_half);
+      if (!sweep_selected(p)) continue;
+      review_write_ok(ADDR_SEED_HI, value, label);
+      tap_set_ir(IR_REG_ACCESS);
+      fork
+        begin
+          tap_scan(1'b0, REG_ACCESS_DR_WIDTH, 64'(ADDR_SEED_HI) << DATA_WIDTH, data_out);
+          tap_idle(tap_access_idle() + 8);
+        end
+        begin
+          int updates = tap_updates_dr;
+          wait (tap_updates_dr != updates);
+          @(posedge tck);
+          #(at);
+          review_engine_pulse(2 * bist_half);
+        end
+      join
+      tap_scan(1'b0, REG_ACCESS_DR_WIDTH, 64'(ADDR_SEED_HI) << DATA_WIDTH, data_out);
+      tap_idle(tap_access_idle() + 8);
+      status = data_out[33:32];
+      rdata = data_out[31:0];
+      check(status == ACCESS_ERROR || (status == ACCESS_OK && rdata === value),
+            $sformatf("%s: status %0d data %08h, expected ERROR or OK with %08h", label, status,
+                      rdata, value));
+      counts[status == ACCESS_OK]++;
+
+      // the read started by the capture scan came after the reset
+      tap_scan(1'b0, REG_ACCESS_DR_WIDTH, 64'(ADDR_ID) << DATA_WIDTH, data_out);
+      tap_idle(tap_access_idle());
+      check(data_out[33:32] == ACCESS_OK && data_out[31:0] === 32'd0,
+            $sformatf("%s: next read status %0d data %08h, expected OK with 0", label,
+                      data_out[33:32], data_out[31:0]));
+    end
+  endtask
+
+  task automatic test_reset_read_ack();
+    int counts[2];
+    logic [31:0] value = $urandom | 32'h0100_0001;
+    access_test_clocks();
+    if (master_from_plusargs() == MASTER_APB) read_ack_apb(value, counts);
+    else read_ack_tap(value, counts);
+    $display("reads across bist_rst_n, bist_clk half %0d ps: %0d errors, %0d with the value",
+             bist_half, counts[0], counts[1]);
+    check(counts[0] + counts[1] > 0, "no point of the sweep was run");
+  endtask
+
+  // DR-15: the first access after each reset, started in the first cycle after it ends
+  task automatic first_access_apb(string source, int trials, int bound);
+    logic [31:0] rdata;
+    bit error;
+    int cycles;
+    int longest = 0;
+    int shortest = APB_TIMEOUT_CYCLES;
+    for (int t = 0; t < trials; t++) begin
+      logic [31:0] value = $urandom | 32'h0000_0100;
+      bit write = t % 2 == 0;
+      review_write_ok(ADDR_SEED_LO, ~value, source);
+      #(10 * ($urandom % (2 * bist_half / 10)));
+      if (source == "presetn") begin
+        presetn = 1'b0;
+        repeat (1 + t % 3) @(posedge pclk);
+      end else begin
+        bist_rst_n = 1'b0;
+        repeat (1 + t % 3) @(posedge bist_clk);
+      end
+      @(negedge pclk);
+      if (source == "presetn") presetn = 1'b1;
+      else bist_rst_n = 1'b1;
+      review_apb_raw(write, write ? ADDR_SEED_LO : ADDR_ID_CHAINS, value, rdata, error, cycles);
+      check(!error && (write || rdata === id_chains_value()),
+            $sformatf("first apb %s after %s: error %0d data %08h after %0d pclk",
+                      write ? "write" : "read", source, error, rdata, cycles));
+      check(cycles <= bound,
+            $sformatf("first apb access after %s took %0d pclk, bound %0d", source, cycles,
+                      bound));
+      if (write && !error) review_expect_value(ADDR_SEED_LO, value, source);
+      if (cycles > longest) longest = cycles;
+      if (cycles < shortest) shortest = cycles;
+    end
+    $display("first apb access after %s, bist_clk half %0d ps: %0d to %0d pclk, bound %0d",
+             source, bist_half, shortest, longest, bound);
+  endtask
+
+  // The host enters Run-Test/Idle right after the reset and scans the first access at once. It
+  // waits `idle` tck cycles after Update-DR and captures the status with the next scan.
+  task automatic first_access_tap(string source, int idle, output logic [1:0] status);
+    logic [63:0] data_out;
+    logic bit_out;
+    logic [31:0] value = $urandom | 32'h0001_0000;
+    logic [63:0] data_in = {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_SEED_LO), value};
+    if (source == "bist") begin
+      tap_set_ir(IR_REG_ACCESS);
+      tap_walk(TAP_SHIFT_DR, 1'b0);
+      for (int i = 0; i < REG_ACCESS_DR_WIDTH; i++)
+        tap_step(i == REG_ACCESS_DR_WIDTH - 1, data_in[i], bit_out);
+      tap_move(1'b0);
+      bist_rst_n = 1'b0;
+      #(2 * bist_half + 10 * ($urandom % 100));
+      bist_rst_n = 1'b1;
+      tap_walk(TAP_UPDATE_DR, 1'b0);
+    end else begin
+      if (source == "trst") begin
+        tms = 1'b1;
+        trst_n = 1'b0;
+        #(3000 + 10 * ($urandom % 100));
+        trst_n = 1'b1;
+      end else begin
+        tap_reset_by_tms();
+      end
+      tap_state = TAP_RESET;
+      tap_ir = IR_IDCODE;
+      tap_set_ir(IR_REG_ACCESS);
+      tap_walk(TAP_SHIFT_DR, 1'b0);
+      for (int i = 0; i < REG_ACCESS_DR_WIDTH; i++)
+        tap_step(i == REG_ACCESS_DR_WIDTH - 1, data_in[i], bit_out);
+      tap_move(1'b1);
+    end
+    repeat (idle) tap_move(1'b0);
+    tap_scan(1'b0, REG_ACCESS_DR_WIDTH, 64'(ADDR_ID) << DATA_WIDTH, data_out);
+    tap_idle(tap_access_idle());
+    status = data_out[33:32];
+    if (status == ACCESS_OK) review_expect_value(ADDR_SEED_LO, value, {"first tap write after ",
+                                                                      source});
+  endtask
+
+  // bounds of the first access after each reset, from the specification
+  function automatic int first_access_bound_presetn();
+    return 16;
+  endfunction
+
+  function automatic int first_access_bound_engine();
+    return 24;
+  endfunction
+
+  function automatic int first_access_bound_tap();
+    return tap_access_idle();
+  endfunction
+
+  task automatic test_reset_first_access();
+    string source = reset_source();
+    int trials = plusarg_int("trials", 8);
+    logic [1:0] status;
+    access_test_clocks();
+
+    // apb, PSEL in the first pclk cycle after the reset ends
+    if (source == "presetn") first_access_apb("presetn", trials, first_access_bound_presetn());
+    else if (source == "bist") first_access_apb("bist_rst_n", trials, first_access_bound_engine());
+
+    // tap, Update-DR as early as the host can place it
+    if (source == "trst" || source == "tms" || source == "bist") begin
+      int bound = first_access_bound_tap();
+      int least = -1;
+      for (int idle = 1; idle <= bound; idle++) begin
+        first_access_tap(source, idle, status);
+        check(idle < bound || status == ACCESS_OK,
+              $sformatf("first tap write after %s: status %0d after %0d tck in Run-Test/Idle",
+                        source, status, idle));
+        if (status == ACCESS_OK && least < 0) least = idle;
+      end
+      $display("first tap write after %s, bist_clk half %0d ps: OK from %0d tck, bound %0d",
+               source, bist_half, least, bound);
+    end
+  endtask
+
+  // clock controller faults
+
+  // func_clk edges on dom_clk while no capture request may ask for one
+  bit quiet_check = 1'b0;
+  int quiet_pulses[NUM_DOMAINS];
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_quiet
+    always @(posedge dom_clk[d]) begin
+      if (quiet_check && cut_test_mode === 1'b1 && $time == last_func_rise[d]) begin
+        quiet_pulses[d]++;
+        fail($sformatf("dom_clk[%0d] pulsed from func_clk at %0t with no capture request", d,
+                       $time));
+      end
+    end
+  end
+
+  function automatic void quiet_begin();
+    foreach (quiet_pulses[d]) quiet_pulses[d] = 0;
+    quiet_check = 1'b1;
+  endfunction
+
+  // The faulted domain is the lowest enabled one and captures with four pulses, so its request
+  // rises as the window opens. The stop lands +stop_at ps later, before or after the request
+  // reaches the fast side and before its handshake can close.
+  function automatic lbist_cfg_t fault_cfg(int domain);
+    lbist_cfg_t cfg = lbist_cfg_from_plusargs();
+    cfg.patterns = plusarg_int("patterns", 4);
+    cfg.domains = 8'(((1 << NUM_DOMAINS) - 1) & ~((1 << domain) - 1));
+    cfg.pulses[2*domain+:2] = 2'd3;
+    cfg.window = plusarg_int("window", capture_window(cfg));
+    return cfg;
+  endfunction
+
+  task automatic stop_in_window(int domain, int falls, int settle, int stop_at);
+    wait (scan_en_falls >= falls);
+    wait_bist_cycles(settle);
+    #(stop_at);
+    func_clock_run[domain] = 1'b0;
+  endtask
+
+  task automatic expect_fault_status(string what, int domain, bit done, bit timeout);
+    logic [31:0] status;
+    status_peek(status);
+    check(status[STATUS_BUSY_BIT] === 1'b0 && status[STATUS_DONE_BIT] === done &&
+          status[STATUS_FAIL_BIT] === done && status[STATUS_PASS_BIT] === 1'b0,
+          $sformatf("%s: STATUS %08h, expected BUSY 0, DONE and FAIL %0d, PASS 0", what, status,
+                    done));
+    check(status[STATUS_CLOCK_ERROR_BIT] === 1'b1 &&
+          status[STATUS_DOMAIN_FAULT_LSB+:8] === 8'(1 << domain),
+          $sformatf("%s: STATUS %08h, expected CLOCK_ERROR and DOMAIN_FAULT %02h", what, status,
+                    8'(1 << domain)));
+    check(status[STATUS_CAPTURE_TIMEOUT_BIT] === timeout,
+          $sformatf("%s: CAPTURE_TIMEOUT %b, expected %b", what,
+                    status[STATUS_CAPTURE_TIMEOUT_BIT], timeout));
+    check(status[STATUS_TEST_ACTIVE_BIT] === 1'b0,
+          $sformatf("%s: TEST_ACTIVE set with the faulted domain's handshake open", what));
+  endtask
+
+  // an LBIST run whose capture of `domain` is cut by its stopped func_clk, ended by the fault
+  task automatic faulted_lbist_run(lbist_cfg_t cfg, int domain, int stop_at, bit timeout,
+                                   string what);
+    int falls;
+    bit seen;
+    lbist_configure(MASTER_APB, cfg);
+    falls = scan_en_falls;
+    lbist_start(MASTER_APB, cfg);
+    stop_in_window(domain, falls + 2, cfg.settle, stop_at);
+    run_armed = 1'b0;
+    wait_bist_done(cfg.patterns * (cfg.length + 2 * cfg.settle + cfg.window) + 3000, seen);
+    check(seen, {what, ": bist_done did not rise after the fault"});
+    clb_model_capture_timeout();
+    clb_model_clock_fault(domain);
+    clb_model_set_test_active(0);
+    expect_fault_status(what, domain, 1'b1, timeout);
+    reg_write_ok(MASTER_APB, ADDR_STATUS, STATUS_W1C_MASK);
+  endtask
+
+  // DR-14, LBIST: the clock resumes while START is retried, and the run that starts must match
+  task automatic test_clock_fault_lbist();
+    int domain = plusarg_int("fault_domain", 1);
+    int stop_at = plusarg_int("stop_at", 0);
+    int resume = plusarg_int("resume", 0);
+    bit long_window = plusarg_int("long_window", 0) != 0;
+    lbist_cfg_t cfg = fault_cfg(domain);
+    logic [31:0] rdata;
+    bit error;
+    int cycles;
+    int refused = 0;
+    bit accepted = 1'b0;
+    if (long_window) cfg.window = 2000;
+    enter_test_mode(MASTER_APB, 1'b0);
+    faulted_lbist_run(cfg, domain, stop_at, !long_window, "LBIST capture cut");
+    expect_start_refused(MASTER_TAP, "a domain fault open");
+
+    // retried START, the clock resuming `resume` ns into the retries
+    fork
+      begin
+        #(resume * 1000);
+        func_clock_run[domain] = 1'b1;
+      end
+    join_none
+    check_chain_in = 1'b0;
+    while (!accepted && refused < 400) begin
+      arm_run(cfg.patterns, cfg.length, cfg.pulses);
+      apb_transfer(1'b1, ADDR_COMMAND * 4, 32'd1 << COMMAND_START_BIT, 4'hF, rdata, error,
+                   cycles);
+      if (error) begin
+        int unsigned unused;
+        refused++;
+        check(clb_model_access(MASTER_APB, 1, ADDR_COMMAND, 32'd1 << COMMAND_START_BIT, 15,
+                               unused) != 0, "START refused where the model accepts it");
+      end else begin
+        int unsigned unused;
+        accepted = 1'b1;
+        clb_model_set_test_active(1);
+        check(clb_model_access(MASTER_APB, 1, ADDR_COMMAND, 32'd1 << COMMAND_START_BIT, 15,
+                               unused) == 0, "model refused the retried START");
+      end
+    end
+    $display("retried START: %0d refused, clock resumed %0d ns into the retries", refused,
+             resume);
+    check(accepted, "START still refused after func_clk resumed");
+    if (!accepted) return;
+    finish_run(MASTER_APB, cfg);
+    reg_write_ok(MASTER_APB, ADDR_STATUS, STATUS_W1C_MASK);
+  endtask
+
+  // DR-14, compressed scan: the fault ends the mode as STOP, and the next domain never captures
+  int fault_late_pulses[NUM_DOMAINS];
+  bit fault_watch = 1'b0;
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_fault_watch
+    always @(posedge dom_clk[d])
+      if (fault_watch && cut_test_mode === 1'b1 && $time == last_func_rise[d])
+        fault_late_pulses[d]++;
+  end
+
+  task automatic test_clock_fault_cs();
+    lbist_cfg_t cfg = cs_cfg_from_plusargs();
+    int domain = plusarg_int("fault_domain", 1);
+    int stop_at = plusarg_int("stop_at", 0);
+    int resume = plusarg_int("resume", 1200);
+    logic [31:0] status;
+    bit seen;
+    cfg.domains = 8'(((1 << NUM_DOMAINS) - 1) & ~((1 << domain) - 1));
+    cfg.pulses[2*domain+:2] = 2'd3;
+    cfg.window = plusarg_int("window", 2000);
+    cs_setup();
+    enter_test_mode(MASTER_APB, 1'b1);
+    cs_configure(cfg, CS_CODE_CYCLES);
+    cs_start();
+    cs_load(cs_random_words(cs_init + cfg.length), cs_init + cfg.length, 0);
+    cs_check_plain_load("load before the fault");
+
+    // the capture of this load is cut, and the clock resumes +resume cycles later, where the
+    // next domain would capture once the watchdog has given up on this one
+    cs_to_cycle(cs_fall + 1 + cfg.settle);
+    #(stop_at);
+    func_clock_run[domain] = 1'b0;
+    foreach (fault_late_pulses[d]) fault_late_pulses[d] = 0;
+    fault_watch = 1'b1;
+    fork
+      begin
+        wait_bist_cycles(resume);
+        func_clock_run[domain] = 1'b1;
+      end
+    join_none
+    wait_status(STATUS_BUSY_BIT, 1'b0, 800, seen);
+    check(seen, "compressed scan still busy after the domain fault");
+    clb_model_run_idle();
+    clb_model_clock_fault(domain);
+    clb_model_set_test_active(0);
+    check(cut_scan_en === 1'b0, "cut_scan_en high after the domain fault");
+    if (!func_clock_run[domain]) begin
+      expect_fault_status("compressed-scan capture cut", domain, 1'b0, 1'b0);
+      expect_start_refused(MASTER_APB, "a domain fault open");
+    end
+    wait (func_clock_run[domain]);
+    wait_status(STATUS_TEST_ACTIVE_BIT, 1'b1, 200, seen);
+    check(seen, "TEST_ACTIVE not set again after func_clk resumed");
+    status_peek(status);
+    check(status[STATUS_CLOCK_ERROR_BIT] === 1'b1 &&
+          status[STATUS_DOMAIN_FAULT_LSB+:8] === 8'(1 << domain) &&
+          status[STATUS_DONE_BIT+:3] === 3'b000,
+          $sformatf("STATUS %08h after the domain fault in compressed scan", status));
+    clb_model_set_test_active(1);
+    fault_watch = 1'b0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (d == domain)
+        check(fault_late_pulses[d] <= 4,
+              $sformatf("dom_clk[%0d] gave %0d late pulses for a capture of 4", d,
+                        fault_late_pulses[d]));
+      else
+        check(fault_late_pulses[d] == 0,
+              $sformatf("dom_clk[%0d] captured %0d times after domain %0d faulted", d,
+                        fault_late_pulses[d], domain));
+    end
+    $display("domain %0d stopped %0d ps into the window, resumed %0d cycles later: %0d late pulses",
+             domain, stop_at, resume, fault_late_pulses[domain]);
+    reg_write_ok(MASTER_APB, ADDR_STATUS, STATUS_W1C_MASK);
+
+    // a new compressed-scan run
+    quiet_begin();
+    wait_pclk_cycles(50);
+    quiet_check = 1'b0;
+    cs_start();
+    for (int p = 0; p < 2; p++) begin
+      cs_load(cs_random_words(cs_init + cfg.length), cs_init + cfg.length, 0);
+      cs_check_plain_load($sformatf("after the fault, load %0d", p));
+    end
+    cs_finish("clock fault");
+    cs_report("clock fault");
+  endtask
+
+  // DR-14: a stuck mode change on top of a stuck capture, then test mode left with the capture
+  // request open and entered again, with +resume=before or after the second entry
+  task automatic test_clock_fault_mode();
+    int domain = plusarg_int("fault_domain", 1);
+    int stop_at = plusarg_int("stop_at", 0);
+    string resume = "before";
+    lbist_cfg_t cfg = fault_cfg(domain);
+    logic [31:0] status;
+    logic [31:0] rdata;
+    bit error;
+    bit seen;
+    int cycles;
+    int written;
+    int flagged = -1;
+    void'($value$plusargs("resume=%s", resume));
+    enter_test_mode(MASTER_APB, 1'b0);
+    faulted_lbist_run(cfg, domain, stop_at, 1'b1, "capture cut before the mode change");
+
+    // test mode left with the faulted domain's clock still stopped
+    reg_write_ok(MASTER_APB, ADDR_CTRL, 32'd0);
+    written = cs_cycle;
+    status_peek(status);
+    check(status[STATUS_TEST_ACTIVE_BIT] === 1'b0, "TEST_ACTIVE set after TEST_MODE cleared");
+    apb_transfer(1'b1, ADDR_CTRL * 4, 32'd1 << CTRL_TEST_MODE_BIT, 4'hF, rdata, error, cycles);
+    check(error, "CTRL write accepted while the mode change is open");
+    for (int i = 0; i < 400 && flagged < 0; i++) begin
+      status_peek(status);
+      if (status[STATUS_CLOCK_ERROR_BIT] === 1'b1) flagged = cs_cycle - written;
+    end
+    $display("stuck mode change reported %0d bist_clk cycles after the write completed",
+             flagged);
+    check(flagged >= CLOCK_WATCHDOG_CYCLES - 16 && flagged <= CLOCK_WATCHDOG_CYCLES + 64,
+          $sformatf("stuck mode change reported after %0d cycles, watchdog %0d", flagged,
+                    CLOCK_WATCHDOG_CYCLES));
+    check(status[STATUS_DOMAIN_FAULT_LSB+:8] === 8'(1 << domain),
+          $sformatf("DOMAIN_FAULT %02h for the stuck mode change", status[STATUS_DOMAIN_FAULT_LSB+:8]));
+    clb_model_clock_fault(domain);
+    reg_write_ok(MASTER_APB, ADDR_STATUS, STATUS_W1C_MASK);
+
+    // back to test mode, the clock resuming before or after
+    if (resume == "before") begin
+      func_clock_run[domain] = 1'b1;
+      wait_pclk_cycles(100);
+    end
+    reg_write_ok(MASTER_APB, ADDR_CTRL, 32'd1 << CTRL_TEST_MODE_BIT);
+    if (resume != "before") begin
+      wait_pclk_cycles(20);
+      func_clock_run[domain] = 1'b1;
+    end
+    wait_status(STATUS_TEST_ACTIVE_BIT, 1'b1, 200, seen);
+    check(seen, "TEST_ACTIVE not set after test mode was entered again");
+    clb_model_set_test_active(1);
+    quiet_begin();
+    wait_pclk_cycles(150);
+    quiet_check = 1'b0;
+    $display("capture cut %0d ps into the window, clock resumed %s the second entry", stop_at,
+             resume);
+    lbist_run(MASTER_APB, cfg);
+  endtask
+
+  `TB_TEST(reset_write_cut)
+  `TB_TEST(reset_read_ack)
+  `TB_TEST(reset_first_access)
+  `TB_TEST(clock_fault_lbist)
+  `TB_TEST(clock_fault_cs)
+  `TB_TEST(clock_fault_mode)
