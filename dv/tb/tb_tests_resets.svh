@@ -583,11 +583,11 @@
 
     // the capture of this load is cut, and the clock resumes +resume cycles later, where the
     // next domain would capture once the watchdog has given up on this one
+    foreach (fault_late_pulses[d]) fault_late_pulses[d] = 0;
+    fault_watch = 1'b1;
     cs_to_cycle(cs_fall + 1 + cfg.settle);
     #(stop_at);
     func_clock_run[domain] = 1'b0;
-    foreach (fault_late_pulses[d]) fault_late_pulses[d] = 0;
-    fault_watch = 1'b1;
     fork
       begin
         wait_bist_cycles(resume);
@@ -616,16 +616,16 @@
     fault_watch = 1'b0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       if (d == domain)
-        check(fault_late_pulses[d] <= 4,
-              $sformatf("dom_clk[%0d] gave %0d late pulses for a capture of 4", d,
+        check(fault_late_pulses[d] == 4,
+              $sformatf("dom_clk[%0d] gave %0d capture pulses in all, PULSES + 1 is 4", d,
                         fault_late_pulses[d]));
       else
         check(fault_late_pulses[d] == 0,
               $sformatf("dom_clk[%0d] captured %0d times after domain %0d faulted", d,
                         fault_late_pulses[d], domain));
     end
-    $display("domain %0d stopped %0d ps into the window, resumed %0d cycles later: %0d late pulses",
-             domain, stop_at, resume, fault_late_pulses[domain]);
+    $display("domain %0d stopped %0d ps into the window, resumed %0d cycles later", domain,
+             stop_at, resume);
     reg_write_ok(MASTER_APB, ADDR_STATUS, STATUS_W1C_MASK);
 
     // a new compressed-scan run
@@ -679,6 +679,12 @@
           $sformatf("DOMAIN_FAULT %02h for the stuck mode change", status[STATUS_DOMAIN_FAULT_LSB+:8]));
     clb_model_clock_fault(domain);
     reg_write_ok(MASTER_APB, ADDR_STATUS, STATUS_W1C_MASK);
+
+    // each watchdog reports once
+    wait_bist_cycles(CLOCK_WATCHDOG_CYCLES + 64);
+    status_peek(status);
+    check(status[STATUS_CLOCK_ERROR_BIT] === 1'b0,
+          $sformatf("CLOCK_ERROR reported again for the same stuck domain, STATUS %08h", status));
 
     // back to test mode, the clock resuming before or after
     if (resume == "before") begin
