@@ -96,7 +96,7 @@
   endtask
 
   // DR-11: a write that flips every bit of SEED_LO, cut by its master's reset in the
-  // synchronizer window, then at once a write of SEED_HI from the same master
+  // synchronizer window, then at once a write of SEED_HI or a START from the same master
   task automatic test_reset_write_cut();
     string source = reset_source();
     int points;
@@ -111,6 +111,14 @@
       fail({"unknown +source=", source});
       return;
     end
+
+    // test mode and a run that only shifts, for the START that follows some cuts
+    review_write_ok(ADDR_CTRL, 32'd1 << CTRL_TEST_MODE_BIT, "setup");
+    wait_status(STATUS_TEST_ACTIVE_BIT, 1'b1, 100, error);
+    check(error, "TEST_ACTIVE not set");
+    review_write_ok(ADDR_CHAIN_CFG, 32'd16 | (32'd2 << CHAIN_CFG_SE_SETTLE_LSB), "setup");
+    review_write_ok(ADDR_PATTERN_COUNT, 32'd1000, "setup");
+    review_write_ok(ADDR_CAPTURE_CFG, 32'd8, "setup");
 
     // span of the sweep
     if (source == "presetn") begin
@@ -142,46 +150,63 @@
       logic [31:0] value_later = value_old ^ 32'h0F0F_0F0F;
       logic [31:0] seen_low;
       logic [31:0] seen_high;
+      logic [31:0] seen_status;
+      logic [63:0] next_word;
+      bit follow_start;
+      bit idle;
       bit completed = 1'b0;
       if (!sweep_selected(p)) continue;
       review_write_ok(ADDR_SEED_LO, value_old, label);
       review_write_ok(ADDR_SEED_HI, ~value_other, label);
 
-      // cut, then the next access from the same master at once
+      // cut, then at once the next access from the same master, which is a write of SEED_HI or a
+      // START, so that a second execution or a stale payload shows
+      follow_start = p % 4 >= 2;
+      next_word = follow_start ? {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_COMMAND), 32'd1} :
+          {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_SEED_HI), value_other};
       if (source == "presetn") begin
         cut_apb_write(ADDR_SEED_LO, value_new, at, 1 + p % 2, completed);
-        review_apb_raw(1'b1, ADDR_SEED_HI, value_other, rdata, error, cycles);
-        check(!error, $sformatf("%s: first write after presetn ended with PSLVERR after %0d pclk",
-                                label, cycles));
+        review_apb_raw(1'b1, int'(next_word[41:32]), next_word[31:0], rdata, error, cycles);
+        check(!error, $sformatf("%s: first %s after presetn ended with PSLVERR after %0d pclk",
+                                label, follow_start ? "START" : "write", cycles));
         review_apb_raw(1'b0, ADDR_SEED_LO, 32'd0, seen_low, error, cycles);
         check(!error, $sformatf("%s: read of SEED_LO ended with PSLVERR", label));
-        review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, seen_high, error, cycles);
-        check(!error, $sformatf("%s: read of SEED_HI ended with PSLVERR", label));
+        review_apb_raw(1'b0, ADDR_STATUS, 32'd0, seen_status, error, cycles);
       end else begin
-        logic [63:0] words[3];
-        logic [63:0] captured[3];
+        logic [63:0] words[4];
+        logic [63:0] captured[4];
         if (source == "trst") review_tap_cut_write(1'b1, at, 0, 0, value_new);
         else if (bist_half < 5000) cut_tap_write_held(value_new, at);
         else cut_tap_write_late(value_new, at);
-        words[0] = {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_SEED_HI), value_other};
+        words[0] = next_word;
         words[1] = 64'(ADDR_SEED_LO) << DATA_WIDTH;
-        words[2] = 64'(ADDR_ID) << DATA_WIDTH;
+        words[2] = 64'(ADDR_STATUS) << DATA_WIDTH;
+        words[3] = 64'(ADDR_ID) << DATA_WIDTH;
         tap_set_ir(IR_REG_ACCESS);
         foreach (words[i]) begin
           tap_scan(1'b0, REG_ACCESS_DR_WIDTH, words[i], captured[i]);
           tap_idle(tap_access_idle() + (i == 0 ? 16 : 0));
         end
         check(captured[1][33:32] == ACCESS_OK,
-              $sformatf("%s: first write after Test-Logic-Reset status %0d", label,
-                        captured[1][33:32]));
+              $sformatf("%s: first %s after Test-Logic-Reset status %0d", label,
+                        follow_start ? "START" : "write", captured[1][33:32]));
         check(captured[2][33:32] == ACCESS_OK,
               $sformatf("%s: tap read of SEED_LO status %0d", label, captured[2][33:32]));
         seen_low = captured[2][31:0];
-        review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, seen_high, error, cycles);
-        check(!error, $sformatf("%s: apb read of SEED_HI ended with PSLVERR", label));
+        seen_status = captured[3][31:0];
         review_apb_raw(1'b0, ADDR_SEED_LO, 32'd0, rdata, error, cycles);
         check(!error && rdata === seen_low,
               $sformatf("%s: apb read of SEED_LO %08h, tap read %08h", label, rdata, seen_low));
+      end
+      check(seen_status[STATUS_BUSY_BIT] === follow_start,
+            $sformatf("%s: STATUS %08h after the %s", label, seen_status,
+                      follow_start ? "START" : "write"));
+      review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, seen_high, error, cycles);
+      check(!error, $sformatf("%s: apb read of SEED_HI ended with PSLVERR", label));
+      if (follow_start) begin
+        review_write_ok(ADDR_COMMAND, 32'd1 << COMMAND_STOP_BIT, label);
+        wait_status(STATUS_BUSY_BIT, 1'b0, 20, idle);
+        check(idle, $sformatf("%s: BUSY still set after STOP", label));
       end
 
       // whole old or new value, and no payload of another access
@@ -191,16 +216,17 @@
       check(!completed || seen_low === value_new,
             $sformatf("%s: write completed without error but SEED_LO reads %08h", label,
                       seen_low));
-      check(seen_high === value_other,
-            $sformatf("%s: SEED_HI reads %08h after the next write of %08h", label, seen_high,
-                      value_other));
+      check(seen_high === (follow_start ? ~value_other : value_other),
+            $sformatf("%s: SEED_HI reads %08h after the %s", label, seen_high,
+                      follow_start ? "START" : "write"));
       counts[seen_low === value_new]++;
 
       // nothing applied twice or late
       review_write_ok(ADDR_SEED_LO, value_later, label);
       wait_pclk_cycles(40 + 6 * bist_half / pclk_half);
       review_expect_value(ADDR_SEED_LO, value_later, {label, ", later"});
-      review_expect_value(ADDR_SEED_HI, value_other, {label, ", later"});
+      review_expect_value(ADDR_SEED_HI, follow_start ? ~value_other : value_other,
+                          {label, ", later"});
     end
     $display("write cut by %s, bist_clk half %0d ps: new value %0d, old value %0d", source,
              bist_half, counts[1], counts[0]);
