@@ -89,99 +89,105 @@
     cfg.length = plusarg_int("length", 128);
     cfg.patterns = plusarg_int("patterns", 40);
     enter_test_mode(MASTER_APB, 1'b0);
+    lbist_configure(MASTER_APB, cfg);
 
     // trst_n during a tap write, apb traffic and a run carry on
-    lbist_configure(MASTER_APB, cfg);
-    lbist_start(MASTER_APB, cfg);
-    start_traffic(1'b1, 1'b0);
-    reg_read(MASTER_TAP, ADDR_IRQ_ENABLE, old_value, error);
-    new_value = ~old_value & 32'd1;
-    tap_scan(1'b0, REG_ACCESS_DR_WIDTH, {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_IRQ_ENABLE), new_value},
-             data_out);
-    tms = 1'b1;
-    #(tck_half);
-    trst_n = 1'b0;
-    #(8 * tck_half);
-    trst_n = 1'b1;
-    tap_access_raw(1'b0, ADDR_IRQ_ENABLE, 32'd0, rdata, status);
-    check(status == ACCESS_OK, $sformatf("first tap access after trst_n: status %0d", status));
-    resolve_write(MASTER_TAP, ADDR_IRQ_ENABLE, old_value, new_value, rdata);
-    stop_traffic();
-    check(apb_traffic_errors == 0, "apb transfers failed across trst_n");
-    finish_run(MASTER_APB, cfg);
+    if (review_part(0)) begin
+      lbist_start(MASTER_APB, cfg);
+      start_traffic(1'b1, 1'b0);
+      reg_read(MASTER_TAP, ADDR_IRQ_ENABLE, old_value, error);
+      new_value = ~old_value & 32'd1;
+      tap_scan(1'b0, REG_ACCESS_DR_WIDTH, {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_IRQ_ENABLE), new_value},
+               data_out);
+      tms = 1'b1;
+      #(tck_half);
+      trst_n = 1'b0;
+      #(8 * tck_half);
+      trst_n = 1'b1;
+      tap_access_raw(1'b0, ADDR_IRQ_ENABLE, 32'd0, rdata, status);
+      check(status == ACCESS_OK, $sformatf("first tap access after trst_n: status %0d", status));
+      resolve_write(MASTER_TAP, ADDR_IRQ_ENABLE, old_value, new_value, rdata);
+      stop_traffic();
+      check(apb_traffic_errors == 0, "apb transfers failed across trst_n");
+      finish_run(MASTER_APB, cfg);
+    end
 
     // presetn during an apb write, tap traffic and a run carry on
-    lbist_start(MASTER_APB, cfg);
-    start_traffic(1'b0, 1'b1);
-    apb_read(ADDR_IRQ_ENABLE, old_value, error);
-    new_value = ~old_value & 32'd1;
-    @(posedge pclk);
-    #1;
-    psel = 1'b1;
-    pwrite = 1'b1;
-    paddr = ADDR_IRQ_ENABLE * 4;
-    pwdata = new_value;
-    pstrb = 4'hF;
-    @(posedge pclk);
-    #1;
-    penable = 1'b1;
-    @(posedge pclk);
-    #(pclk_half / 2);
-    presetn = 1'b0;
-    psel = 1'b0;
-    penable = 1'b0;
-    wait_pclk_cycles(3);
-    #1;
-    psel = 1'b1;
-    wait_pclk_cycles(1);
-    #1;
-    penable = 1'b1;
-    wait_pclk_cycles(3);
-    check(pready === 1'b0, "transfer accepted while presetn low");
-    #1;
-    psel = 1'b0;
-    penable = 1'b0;
-    @(negedge pclk);
-    presetn = 1'b1;
-    apb_transfer(1'b0, ADDR_IRQ_ENABLE * 4, 0, 0, rdata, error, cycles);
-    $display("first apb read after presetn: error %0d after %0d pclk", error, cycles);
-    check(!error, "first apb read after presetn failed");
-    resolve_write(MASTER_APB, ADDR_IRQ_ENABLE, old_value, new_value, rdata);
-    stop_traffic();
-    check(tap_traffic_errors == 0, "tap accesses failed across presetn");
-    finish_run(MASTER_APB, cfg);
+    if (review_part(1)) begin
+      lbist_start(MASTER_APB, cfg);
+      start_traffic(1'b0, 1'b1);
+      apb_read(ADDR_IRQ_ENABLE, old_value, error);
+      new_value = ~old_value & 32'd1;
+      @(posedge pclk);
+      #1;
+      psel = 1'b1;
+      pwrite = 1'b1;
+      paddr = ADDR_IRQ_ENABLE * 4;
+      pwdata = new_value;
+      pstrb = 4'hF;
+      @(posedge pclk);
+      #1;
+      penable = 1'b1;
+      @(posedge pclk);
+      #(pclk_half / 2);
+      presetn = 1'b0;
+      psel = 1'b0;
+      penable = 1'b0;
+      wait_pclk_cycles(3);
+      #1;
+      psel = 1'b1;
+      wait_pclk_cycles(1);
+      #1;
+      penable = 1'b1;
+      wait_pclk_cycles(3);
+      check(pready === 1'b0, "transfer accepted while presetn low");
+      #1;
+      psel = 1'b0;
+      penable = 1'b0;
+      @(negedge pclk);
+      presetn = 1'b1;
+      apb_transfer(1'b0, ADDR_IRQ_ENABLE * 4, 0, 0, rdata, error, cycles);
+      $display("first apb read after presetn: error %0d after %0d pclk", error, cycles);
+      check(!error, "first apb read after presetn failed");
+      resolve_write(MASTER_APB, ADDR_IRQ_ENABLE, old_value, new_value, rdata);
+      stop_traffic();
+      check(tap_traffic_errors == 0, "tap accesses failed across presetn");
+      finish_run(MASTER_APB, cfg);
+    end
 
     // bist_rst_n in a run with both masters busy
-    lbist_start(MASTER_APB, cfg);
-    start_traffic(1'b1, 1'b1);
-    wait_bist_cycles(run_cycles_formula(cfg) / 2);
-    run_armed = 1'b0;
-    check_chain_in = 1'b0;
-    bist_rst_n = 1'b0;
-    apb_traffic_on = 1'b0;
-    wait (!apb_traffic_busy);
-    wait_bist_cycles(6);
-    check(cut_scan_en === 1'b0 && cut_test_mode === 1'b0 && bist_done === 1'b0 &&
-          scan_out === '0, "engine outputs not at reset values in bist_rst_n");
-    @(negedge pclk);
-    bist_rst_n = 1'b1;
-    clb_model_engine_reset();
-    clb_model_set_test_active(0);
-    apb_transfer(1'b0, ADDR_CTRL * 4, 0, 0, rdata, error, cycles);
-    $display("first apb read after bist_rst_n: error %0d data %08h after %0d pclk", error, rdata,
-             cycles);
-    check(error || rdata === 32'd0, "CTRL not reset by bist_rst_n");
-    stop_traffic();
-    $display("background errors across bist_rst_n: apb %0d, tap %0d", apb_traffic_errors,
-             tap_traffic_errors);
-    test_reg_reset();
-    check(bist_done === 1'b0, "a run ended by bist_rst_n gave a result");
-    wait_status(STATUS_TEST_ACTIVE_BIT, 1'b0, 10, seen);
-    check(seen, "TEST_ACTIVE set after bist_rst_n");
-    enter_test_mode(MASTER_TAP, 1'b0);
-    lbist_configure(MASTER_TAP, cfg);
-    lbist_start(MASTER_TAP, cfg);
-    finish_run(MASTER_TAP, cfg);
+    if (review_part(2)) begin
+      lbist_start(MASTER_APB, cfg);
+      start_traffic(1'b1, 1'b1);
+      wait_bist_cycles(run_cycles_formula(cfg) / 2);
+      run_armed = 1'b0;
+      check_chain_in = 1'b0;
+      bist_rst_n = 1'b0;
+      apb_traffic_on = 1'b0;
+      wait (!apb_traffic_busy);
+      wait_bist_cycles(6);
+      check(cut_scan_en === 1'b0 && cut_test_mode === 1'b0 && bist_done === 1'b0 &&
+            scan_out === '0, "engine outputs not at reset values in bist_rst_n");
+      @(negedge pclk);
+      bist_rst_n = 1'b1;
+      clb_model_engine_reset();
+      clb_model_set_test_active(0);
+      apb_transfer(1'b0, ADDR_CTRL * 4, 0, 0, rdata, error, cycles);
+      $display("first apb read after bist_rst_n: error %0d data %08h after %0d pclk", error, rdata,
+               cycles);
+      check(error || rdata === 32'd0, "CTRL not reset by bist_rst_n");
+      stop_traffic();
+      $display("background errors across bist_rst_n: apb %0d, tap %0d", apb_traffic_errors,
+               tap_traffic_errors);
+      test_reg_reset();
+      check(bist_done === 1'b0, "a run ended by bist_rst_n gave a result");
+      wait_status(STATUS_TEST_ACTIVE_BIT, 1'b0, 10, seen);
+      check(seen, "TEST_ACTIVE set after bist_rst_n");
+      enter_test_mode(MASTER_TAP, 1'b0);
+      lbist_configure(MASTER_TAP, cfg);
+      lbist_start(MASTER_TAP, cfg);
+      finish_run(MASTER_TAP, cfg);
+    end
   endtask
 
   // DR-4: a one-cycle bist_rst_n pulse during an access

@@ -1,5 +1,12 @@
   // tests of the second design review
 
+  // +part=N runs one part of a test's sweep, so that each listed run stays short, and without
+  // it every part runs
+  function automatic bit review_part(int part);
+    int selected = plusarg_int("part", -1);
+    return selected < 0 || selected == part;
+  endfunction
+
   // live pins during lbist
   bit review_core_in_check = 1'b0;
   bit review_noise_on = 1'b0;
@@ -236,6 +243,7 @@
     logic [31:0] value_b;
     bit completed;
     foreach (halves[h]) begin
+      if (!review_part(1 + h)) continue;
       bist_half = halves[h];
       wait_bist_cycles(4);
       for (int offset = 0; offset < 28; offset++) begin
@@ -281,7 +289,7 @@
   endtask
 
   task automatic test_review_late_ack();
-    review_late_ack_timeout();
+    if (review_part(0)) review_late_ack_timeout();
     review_late_ack_presetn();
   endtask
 
@@ -363,6 +371,7 @@
     for (int stopped = 0; stopped < 2; stopped++) begin
       int last = stopped ? 60000 : 140000;
       int step = stopped ? 4000 : 8000;
+      if (write && !review_part(stopped)) continue;
       clock = "running";
       if (stopped != 0) clock = "stopped";
       foreach (counts[i]) counts[i] = 0;
@@ -420,8 +429,8 @@
   endtask
 
   task automatic test_review_reset_read();
-    review_reset_read_apb();
-    review_reset_tap(1'b0);
+    if (review_part(0)) review_reset_read_apb();
+    if (review_part(1)) review_reset_tap(1'b0);
   endtask
 
   task automatic test_review_reset_tap_write();
@@ -570,6 +579,7 @@
       end
       for (int kind = 0; kind < 3; kind++) begin
         int points = kind == 1 ? 14 : kind == 2 ? 10 : 6;
+        if (!review_part(3 * h + kind)) continue;
         for (int p = 0; p < points; p++) begin
           int at = p * step + 10 * ($urandom % (step / 10));
           int low_extra = 10 * ($urandom % (2 * tck_half / 10));
