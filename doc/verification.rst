@@ -702,6 +702,107 @@ how often each occurred.
        earliest. With ``bist_clk`` held, A was applied in 9 or 10, 7 or 8 and
        2 to 5 of 10 cuts at 2.5, 8 and 20 ns
 
+Reset and clock-fault tests
+---------------------------
+
+The tests in ``dv/tb/tb_tests_resets.svh`` cover the cases of the review of
+the revised architecture (DR-11, DR-12, DR-14 and DR-15). They were written
+from the interface specification, the package constants and the ports of the
+top. The access tests write and check their own register values against the
+specification and do not pass their accesses to the model. The clock-fault
+tests check their runs against the model.
+
+Each sweep is split over several listed runs, so that every run stays short
+in Verilator. A run takes the points p of its sweep with p mod ``+slices``
+equal to ``+sweep``, so each run still spans the whole window and the listed
+runs together cover every point. ``+bist_mhz`` sets ``bist_clk`` to 400 or
+50 MHz. The access tests run the functional clocks at 50 MHz, because they play
+no part there and at 1 GHz they take most of the simulation time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``reset_write_cut``
+     - SEED_LO holds a random value and a write of its complement (every bit
+       flips) is cut by the reset of its own master (``+source``). For
+       ``presetn`` the pulse starts 0 to two cycles past the measured write
+       latency after PSEL, in steps of 1 ns (2.5 ns at 50 MHz), and spans one
+       or two rising edges of ``pclk``. For ``trst`` a 3 ns pulse lands 0 to
+       4 TCK plus 6 ``bist_clk`` periods after the edge that enters Update-DR,
+       in 24 points. For ``tms`` five TMS-high clocks follow Update-DR. At
+       400 MHz ``bist_clk`` is held from before Update-DR and restarted at 20
+       points up to 3 TCK plus 6 ``bist_clk`` periods after it, and at 50 MHz
+       the first of the five clocks is delayed by 0 to 6 ``bist_clk`` periods
+       instead. The same master then at once writes SEED_HI or, at every other
+       pair of points, writes START to a configured LBIST run. That access must
+       end without error, and after START, STATUS.BUSY must read 1. SEED_LO
+       must read the old or the new value whole, the new value if the cut write
+       completed, and SEED_HI must hold what was last written to it. A third
+       value is then written to SEED_LO and must still stand, with SEED_HI, a
+       few hundred ``pclk`` cycles later, so no write was applied twice or late
+       (DR-11)
+   * - ``reset_read_ack``
+     - SEED_HI holds a nonzero value. For the APB the read latency is measured,
+       and a ``bist_rst_n`` pulse of 1 ns or one ``bist_clk`` period starts
+       from six cycles before the shortest latency to one after the longest,
+       in 1 ns steps. The read must end with PSLVERR or return the value, and
+       the next read must end without error and return 0. For the TAP a pulse
+       of one ``bist_clk`` period lands at 24 points from the edge that leaves
+       Update-DR to 4 TCK plus 6 ``bist_clk`` periods after it. The captured
+       status must be ERROR, or OK with the value, and the next TAP read must
+       give OK with 0 (DR-12)
+   * - ``reset_first_access``
+     - The first access after a reset is started as early as the host can.
+       For ``presetn`` and ``bist_rst_n`` PSEL rises in the first ``pclk``
+       cycle after the release, 8 times at random phases of ``bist_clk``,
+       alternating a write and a read, and PREADY must come within the
+       specification's bound for that reset, with no error. For Test-Logic-Reset
+       by ``trst_n`` and by TMS the host loads REG_ACCESS and scans a write
+       at once. For ``bist_rst_n`` the write waits in Pause-DR across the reset
+       and Update-DR follows in the next TCK cycle. The status is captured
+       after 1 to the specified number of Run-Test/Idle cycles, and must be OK
+       at the bound. The least number that gave OK is printed (DR-15)
+   * - ``clock_fault_lbist``
+     - The faulted domain (``+fault_domain``, default 1) is the lowest enabled
+       domain and captures with 4 pulses, so its request rises as the window
+       opens. Its ``func_clk`` stops ``+stop_at`` ps into the second capture
+       window. The run must end with DONE, FAIL, CLOCK_ERROR and that
+       domain's DOMAIN_FAULT bit, with CAPTURE_TIMEOUT set only when the
+       window is shorter than the watchdog (``+long_window`` gives a window of
+       2000 cycles), and TEST_ACTIVE clear. START from the TAP is refused with
+       CONFIG_ERROR. START is then retried from the APB while the clock
+       resumes ``+resume`` ns into the retries, every refusal must agree with
+       the model, and the run that is accepted must match the model in every
+       capture window and in its signature (DR-14)
+   * - ``clock_fault_cs``
+     - The same fault in compressed scan, with a window of 2000 cycles and the
+       domains above the faulted one enabled. The mode must end as after STOP
+       (BUSY, DONE, PASS and FAIL clear, ``cut_scan_en`` low) with CLOCK_ERROR
+       and the DOMAIN_FAULT bit and without CAPTURE_TIMEOUT, and START must be
+       refused while the clock is stopped. The clock resumes ``+resume``
+       ``bist_clk`` cycles after it stopped, where a later domain would
+       capture once the watchdog had given up. No later domain may pulse from
+       its ``func_clk``, and the faulted domain must give exactly its 4 pulses
+       in all. TEST_ACTIVE must return, no domain may pulse for 50 ``pclk``
+       cycles, and a new compressed-scan run must match the model (DR-14)
+   * - ``clock_fault_mode``
+     - The LBIST fault above, then TEST_MODE cleared while the clock is still
+       stopped. TEST_ACTIVE must read 0 at once, a CTRL write must be refused
+       while the change is open, and the stuck mode change must be reported
+       1008 to 1088 ``bist_clk`` cycles after the write completed, so it was
+       not reported early by the capture watchdog. Neither watchdog may report
+       again in the next 1088 cycles. Test mode is then entered again, with the
+       clock resumed before (``+resume=before``) or after (``+resume=after``)
+       that write. From the STATUS read that shows TEST_ACTIVE until 150
+       ``pclk`` cycles later no domain may pulse from its ``func_clk``, and an
+       LBIST run must then match the model (DR-14)
+
+Every ``dom_clk`` edge in these tests is also checked by the monitor of DR-1,
+which fails an edge that matches neither or both of its clocks and a pulse
+that is shorter or longer than its source clock's.
+
 Compressed-scan tests
 ---------------------
 
