@@ -517,6 +517,10 @@ module tb_sequencer;
     cfg = fields;
     @(negedge clk);
 
+    // START is served only with test_active set, so a fault left by the last test must close
+    for (int n = 0; n < 200 && !test_active; n++) @(negedge clk);
+    expect_true(test_active, "test_active clear before START");
+
     for (int n = 0; n < MAX_RUN_CYCLES; n++) begin
       cycle_t observed;
 
@@ -741,11 +745,17 @@ module tb_sequencer;
   logic                                 apb_req = 1'b0;
   access_req_t                          tap_payload = '0;
   access_req_t                          apb_payload = '0;
+  logic                                 tap_flush_req = 1'b0;
+  logic                                 apb_flush_req = 1'b0;
   logic                                 tap_ack;
   logic                                 tap_armed;
+  logic                                 tap_flush_ack;
+  logic                                 tap_serve_toggle;
   access_rsp_t                          tap_rsp;
   logic                                 apb_ack;
   logic                                 apb_armed;
+  logic                                 apb_flush_ack;
+  logic                                 apb_serve_toggle;
   access_rsp_t                          apb_rsp;
   config_t                              engine_cfg;
   chain_mask_t                          engine_static_mask;
@@ -773,33 +783,37 @@ module tb_sequencer;
       .NUM_LANES   (8),
       .NUM_IO      (16)
   ) u_csr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tap_rst_n      (rst_n),
-      .tap_req        (tap_req),
-      .tap_payload    (tap_payload),
-      .tap_ack        (tap_ack),
-      .tap_armed      (tap_armed),
-      .tap_rsp        (tap_rsp),
-      .apb_rst_n      (rst_n),
-      .apb_req        (apb_req),
-      .apb_payload    (apb_payload),
-      .apb_ack        (apb_ack),
-      .apb_armed      (apb_armed),
-      .apb_rsp        (apb_rsp),
-      .cfg            (engine_cfg),
-      .static_mask    (engine_static_mask),
-      .cmd_start      (engine_start),
-      .cmd_stop       (engine_stop),
-      .seq_status     (engine_status),
-      .signature      ('0),
-      .test_active    (engine_test_active),
-      .clock_fault_set('0),
-      .mode_open      (engine_mode_open),
-      .irq_status     (engine_irq),
-      .lbist_safe     (engine_safe),
-      .bist_done      (engine_done),
-      .bist_pass      (engine_pass)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tap_req         (tap_req),
+      .tap_payload     (tap_payload),
+      .tap_flush_req   (tap_flush_req),
+      .tap_ack         (tap_ack),
+      .tap_armed       (tap_armed),
+      .tap_flush_ack   (tap_flush_ack),
+      .tap_serve_toggle(tap_serve_toggle),
+      .tap_rsp         (tap_rsp),
+      .apb_req         (apb_req),
+      .apb_payload     (apb_payload),
+      .apb_flush_req   (apb_flush_req),
+      .apb_ack         (apb_ack),
+      .apb_armed       (apb_armed),
+      .apb_flush_ack   (apb_flush_ack),
+      .apb_serve_toggle(apb_serve_toggle),
+      .apb_rsp         (apb_rsp),
+      .cfg             (engine_cfg),
+      .static_mask     (engine_static_mask),
+      .cmd_start       (engine_start),
+      .cmd_stop        (engine_stop),
+      .seq_status      (engine_status),
+      .signature       ('0),
+      .test_active     (engine_test_active),
+      .clock_fault_set ('0),
+      .mode_open       (engine_mode_open),
+      .irq_status      (engine_irq),
+      .lbist_safe      (engine_safe),
+      .bist_done       (engine_done),
+      .bist_pass       (engine_pass)
   );
 
   clb_sequencer #(
@@ -959,6 +973,17 @@ module tb_sequencer;
                 "status bit %0d not %b after %0d reads", index, level, tries));
   endtask
 
+  // both masters flush once after reset, which arms the responders
+  task automatic engine_flush();
+    tap_flush_req = 1'b1;
+    apb_flush_req = 1'b1;
+    for (int n = 0; n < 20 && !(tap_flush_ack && apb_flush_ack); n++) @(negedge clk);
+    tap_flush_req = 1'b0;
+    apb_flush_req = 1'b0;
+    for (int n = 0; n < 20 && !(tap_armed && apb_armed); n++) @(negedge clk);
+    expect_true(tap_armed && apb_armed, "responders not armed after the flush");
+  endtask
+
   task automatic engine_configure(int unsigned length, int unsigned settle, int unsigned patterns);
     reg_write(1'b1, ADDR_CHAIN_CFG,
               DATA_WIDTH'(length) << CHAIN_CFG_LENGTH_LSB |
@@ -986,6 +1011,7 @@ module tb_sequencer;
     int unsigned                  settle = 1;
     int unsigned                  patterns = 2;
     test_name = "command_registered_start";
+    engine_flush();
     engine_configure(length, settle, patterns);
     engine_enter_test_mode();
     start_pulses = 0;
