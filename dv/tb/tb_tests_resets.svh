@@ -249,7 +249,7 @@
       if (cycles < shortest) shortest = cycles;
       if (cycles > longest) longest = cycles;
     end
-    first = shortest > 6 ? 4 * (shortest - 6) : 0;
+    first = shortest > 6 ? 4 * (shortest - 6) : 1;
     last = 4 * (longest + 1);
     $display("apb read of SEED_HI, bist_clk half %0d ps: %0d to %0d pclk, pulses %0d to %0d ns",
              bist_half, shortest, longest, first, last);
@@ -267,9 +267,20 @@
           review_engine_pulse(width);
         end
       join
-      check(error || rdata === value,
-            $sformatf("%s: read gave %08h without error after %0d pclk, expected %08h", label,
-                      rdata, cycles, value));
+      // A pulse before the take leaves a read served after the reset, and one before the next
+      // rising edge of pclk after the take may do so.
+      if (at * pclk_half / 2 < 2 * pclk_half)
+        check(!error && rdata === 32'd0,
+              $sformatf("%s: read gave %08h error %0d, expected 0 read after the reset", label,
+                        rdata, error));
+      else if (at * pclk_half / 2 < 4 * pclk_half)
+        check(error || rdata === value || rdata === 32'd0,
+              $sformatf("%s: read gave %08h without error, expected %08h or 0", label, rdata,
+                        value));
+      else
+        check(error || rdata === value,
+              $sformatf("%s: read gave %08h without error after %0d pclk, expected %08h", label,
+                        rdata, cycles, value));
       counts[!error]++;
       review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, rdata, error, cycles);
       check(!error && rdata === 32'd0,
@@ -296,7 +307,7 @@
       fork
         begin
           tap_scan(1'b0, REG_ACCESS_DR_WIDTH, 64'(ADDR_SEED_HI) << DATA_WIDTH, data_out);
-          tap_idle(tap_access_idle() + 8);
+          tap_idle(first_access_bound_tap("bist"));
         end
         begin
           int updates = tap_updates_dr;
@@ -310,7 +321,9 @@
       tap_idle(tap_access_idle() + 8);
       status = data_out[33:32];
       rdata = data_out[31:0];
-      check(status == ACCESS_ERROR || (status == ACCESS_OK && rdata === value),
+      // before the next rising edge of tck the read may also be served after the reset
+      check(status == ACCESS_ERROR || (status == ACCESS_OK && (rdata === value ||
+            (at < 2 * tck_half && rdata === 32'd0))),
             $sformatf("%s: status %0d data %08h, expected ERROR or OK with %08h", label, status,
                       rdata, value));
       counts[status == ACCESS_OK]++;
@@ -412,19 +425,25 @@
     status = data_out[33:32];
     if (status == ACCESS_OK) review_expect_value(ADDR_SEED_LO, value, {"first tap write after ",
                                                                       source});
+    else tap_idle(first_access_bound_tap("bist"));
   endtask
 
-  // bounds of the first access after each reset, from the specification
+  // bounds of the first access after each reset, from the specification, for pclk at 250 MHz
+  // and bist_clk at 400 MHz
   function automatic int first_access_bound_presetn();
-    return 16;
+    return 21;
   endfunction
 
   function automatic int first_access_bound_engine();
-    return 24;
+    return 31;
   endfunction
 
-  function automatic int first_access_bound_tap();
-    return tap_access_idle();
+  // Run-Test/Idle cycles after Update-DR. After Test-Logic-Reset the host's IR scan outlasts the
+  // flush, so the normal bound holds. After bist_rst_n the request is issued within 19 tck and
+  // 8 bist_clk periods of the release and then completes within 4 tck and 6 bist_clk periods.
+  function automatic int first_access_bound_tap(string source);
+    if (source != "bist") return tap_access_idle();
+    return 22 + (28 * bist_half + 2 * tck_half - 1) / (2 * tck_half);
   endfunction
 
   task automatic test_reset_first_access();
@@ -438,15 +457,19 @@
     else if (source == "bist") first_access_apb("bist_rst_n", trials, first_access_bound_engine());
 
     // tap, Update-DR as early as the host can place it
+    // the least wait that gave OK, then the bound itself
     if (source == "trst" || source == "tms" || source == "bist") begin
-      int bound = first_access_bound_tap();
+      int bound = first_access_bound_tap(source);
       int least = -1;
-      for (int idle = 1; idle <= bound; idle++) begin
+      for (int idle = 1; idle <= bound && least < 0; idle++) begin
         first_access_tap(source, idle, status);
-        check(idle < bound || status == ACCESS_OK,
+        if (status == ACCESS_OK) least = idle;
+      end
+      for (int t = 0; t < 2; t++) begin
+        first_access_tap(source, bound, status);
+        check(status == ACCESS_OK,
               $sformatf("first tap write after %s: status %0d after %0d tck in Run-Test/Idle",
-                        source, status, idle));
-        if (status == ACCESS_OK && least < 0) least = idle;
+                        source, status, bound));
       end
       $display("first tap write after %s, bist_clk half %0d ps: OK from %0d tck, bound %0d",
                source, bist_half, least, bound);
