@@ -825,20 +825,29 @@ no part there and at 1 GHz they take most of the simulation time.
        in 1 ns steps. The read must end with PSLVERR or return the value, and
        the next read must end without error and return 0. For the TAP a pulse
        of one ``bist_clk`` period lands at 24 points from the edge that leaves
-       Update-DR to 4 TCK plus 6 ``bist_clk`` periods after it. The captured
-       status must be ERROR, or OK with the value, and the next TAP read must
-       give OK with 0 (DR-12)
+       Update-DR to 20 ns past 4 TCK plus 6 ``bist_clk`` periods after it. The
+       captured status must be ERROR, or OK with the value, and the next TAP
+       read must give OK with 0. A pulse that starts before the take, or before
+       the next rising edge of the master's clock after it, may also give a
+       read served after the reset, which returns 0 without error, as the
+       outcome table of the specification allows. The TAP then waits for the
+       bound of the first access after ``bist_rst_n`` before it captures
+       (DR-12)
    * - ``reset_first_access``
      - The first access after a reset is started as early as the host can.
        For ``presetn`` and ``bist_rst_n`` PSEL rises in the first ``pclk``
        cycle after the release, 8 times at random phases of ``bist_clk``,
-       alternating a write and a read, and PREADY must come within the
-       specification's bound for that reset, with no error. For Test-Logic-Reset
-       by ``trst_n`` and by TMS the host loads REG_ACCESS and scans a write
-       at once. For ``bist_rst_n`` the write waits in Pause-DR across the reset
-       and Update-DR follows in the next TCK cycle. The status is captured
-       after 1 to the specified number of Run-Test/Idle cycles, and must be OK
-       at the bound. The least number that gave OK is printed (DR-15)
+       alternating a write and a read. PREADY must come without error by cycle
+       21 after ``presetn`` and by cycle 31 after ``bist_rst_n``, the bounds of
+       the specification at 250 and 400 MHz. For Test-Logic-Reset by ``trst_n``
+       and by TMS the host loads REG_ACCESS and scans a write at once, and the
+       IR scan outlasts the flush, so the normal bound of 4 TCK and 6
+       ``bist_clk`` periods applies. For ``bist_rst_n`` the write waits in
+       Pause-DR across the reset and Update-DR follows in the next TCK cycle,
+       and the bound is 22 TCK and 14 ``bist_clk`` periods (24 Run-Test/Idle
+       cycles). The status is captured after 1, 2 and more Run-Test/Idle cycles
+       until it is OK, which is printed, and then twice at the bound, where it
+       must be OK (DR-15)
    * - ``clock_fault_lbist``
      - The faulted domain (``+fault_domain``, default 1) is the lowest enabled
        domain and captures with 4 pulses, so its request rises as the window

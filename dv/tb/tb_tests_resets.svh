@@ -618,6 +618,7 @@
     int domain = plusarg_int("fault_domain", 1);
     int stop_at = plusarg_int("stop_at", 0);
     int resume = plusarg_int("resume", 1200);
+    int stopped;
     logic [31:0] status;
     bit seen;
     cfg.domains = 8'(((1 << NUM_DOMAINS) - 1) & ~((1 << domain) - 1));
@@ -637,6 +638,7 @@
     cs_to_cycle(cs_fall + 1 + cfg.settle);
     #(stop_at);
     func_clock_run[domain] = 1'b0;
+    stopped = cs_cycle;
     fork
       begin
         wait_bist_cycles(resume);
@@ -649,7 +651,8 @@
     clb_model_clock_fault(domain);
     clb_model_set_test_active(0);
     check(cut_scan_en === 1'b0, "cut_scan_en high after the domain fault");
-    if (!func_clock_run[domain]) begin
+    // the refusal is checked only where the clock stays stopped for the accesses that check it
+    if (cs_cycle - stopped + 200 < resume) begin
       expect_fault_status("compressed-scan capture cut", domain, 1'b0, 1'b0);
       expect_start_refused(MASTER_APB, "a domain fault open");
     end
