@@ -220,8 +220,11 @@ Tests
        first cycle after it, reset values, no result, and a new run
    * - ``engine_reset_pulse``
      - A one-cycle ``bist_rst_n`` pulse during an APB write and during a TAP
-       write with TCK running and with TCK stopped: error reported, register
-       at its reset value, next access succeeds (DR-4)
+       write with TCK running and with TCK stopped: error reported, or OK for
+       a TAP write that the engine acknowledged before the reset, register at
+       its reset value, next access succeeds (DR-4). With TCK stopped the pulse
+       falls before the next rising edge after the take, so the write may also
+       be served after the reset and stand
    * - ``apb_bist_clk_stopped``
      - APB read and write with ``bist_clk`` stopped end with PSLVERR within 256
        cycles, and the bus recovers when the clock restarts
@@ -695,11 +698,17 @@ signatures against the model.
        ``bist_clk`` at 2.5 ns and at 20 ns. Every read must end with PSLVERR or
        return the value. TAP reads are swept likewise, 0 to 140 ns after the
        edge that leaves Update-DR with TCK running and 0 to 60 ns with TCK
-       stopped, and must give status ERROR, or OK with the value (R2-5)
+       stopped, and must give status ERROR, or OK with the value. A pulse
+       before the next rising edge of TCK after the take, which with TCK
+       stopped is every pulse, may also leave the read to be served after the
+       reset, so OK with 0 is accepted there, and the status is captured after
+       the bound of the first access after ``bist_rst_n`` (R2-5)
    * - ``review_reset_tap_write``
      - The TAP sweep of ``review_reset_read`` for writes. The status must be
-       OK or ERROR, the register must read 0 after the reset, so the write was
-       not applied after it, and the next TAP access must succeed (DR-4)
+       OK or ERROR, and the register must read 0 after the reset, so the write
+       was not applied after it, except where the pulse came before the next
+       rising edge of TCK after the take and the write ended OK, where it must
+       read the written value. The next TAP access must succeed (DR-4)
    * - ``review_slow_tester``
      - With a 20 ns ``bist_clk``, the engine reset is released at ten phases
        and the first APB access follows in the next ``pclk`` cycle. A write

@@ -238,15 +238,19 @@
         #(tck_half / 2);
         engine_reset_pulse();
       end
-      tap_idle(tap_access_idle());
+      // With tck stopped the pulse falls before the next rising edge after the take, so the
+      // write may also complete after the reset, within the bound of a first access.
+      tap_idle(first_access_bound_tap("bist"));
       tap_scan(1'b0, REG_ACCESS_DR_WIDTH, 64'(ADDR_ID) << DATA_WIDTH, data_out);
       status = data_out[33:32];
-      check(status == ACCESS_ERROR,
+      check(status == ACCESS_ERROR || status == ACCESS_OK,
             $sformatf("tap write across a bist_rst_n pulse (tck %s): status %0d",
                       stopped ? "stopped" : "running", status));
       tap_idle(tap_access_idle());
-      tap_read(ADDR_SEED_HI, rdata, error);
-      check(!error && rdata === 32'd0, $sformatf("SEED_HI %08h after the pulse", rdata));
+      tap_access_raw(1'b0, ADDR_SEED_HI, 32'd0, rdata, status);
+      check(status == ACCESS_OK && (rdata === 32'd0 || (stopped && data_out[33:32] == ACCESS_OK &&
+            rdata === value)), $sformatf("SEED_HI %08h status %0d after the pulse", rdata, status));
+      if (rdata === value) model_write(MASTER_TAP, ADDR_SEED_HI, value, 4'hF, 1'b0);
       tap_write(ADDR_SEED_HI, value, error);
       check(!error, "tap write after the pulse refused");
       tap_read(ADDR_SEED_HI, rdata, error);

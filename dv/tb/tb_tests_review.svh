@@ -363,6 +363,7 @@
     int cycles;
     int counts[4];
     bit pulsed;
+    bit window;
     string direction = "read";
     string clock;
     if (write) direction = "write";
@@ -392,7 +393,7 @@
               wait (pulsed);
               #2us;
             end
-            tap_idle(tap_access_idle() + 8);
+            tap_idle(first_access_bound_tap("bist"));
           end
           begin
             int updates = tap_updates_dr;
@@ -408,16 +409,21 @@
         status = data_out[33:32];
         rdata = data_out[31:0];
         counts[status]++;
+        // A pulse before the next rising edge of tck after the take may leave the access to be
+        // served after the reset.
+        window = stopped || at < 2 * tck_half;
         if (write)
           check(status == ACCESS_OK || status == ACCESS_ERROR,
                 $sformatf("%s: status %0d", label, status));
         else
-          check(status == ACCESS_ERROR || (status == ACCESS_OK && rdata === value),
+          check(status == ACCESS_ERROR || (status == ACCESS_OK && (rdata === value ||
+                (window && rdata === 32'd0))),
                 $sformatf("%s: status %0d data %08h, expected %08h", label, status, rdata,
                           value));
 
-        // nothing applied after the reset, and the next accesses succeed
-        review_expect_value(ADDR_SEED_HI, 32'd0, label);
+        // applied after the reset only from the window, and the next accesses succeed
+        review_expect_value(ADDR_SEED_HI, write && window && status == ACCESS_OK ? value : 32'd0,
+                            label);
         tap_access_raw(1'b0, ADDR_ID_CHAINS, 32'd0, rdata, status);
         check(status == ACCESS_OK && rdata === id_chains_value(),
               $sformatf("%s: next tap read status %0d data %08h", label, status, rdata));
