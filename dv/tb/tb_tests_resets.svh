@@ -497,6 +497,28 @@
     quiet_check = 1'b1;
   endfunction
 
+  // func_clk restart after a delay, in a process of its own
+  // A fork in the test task would move the task's variables into a dynamic scope in Verilator,
+  // which then fails on their later use.
+  bit restart_armed = 1'b0;
+  int restart_domain = 0;
+  int restart_delay = 0;
+
+  initial begin
+    forever begin
+      wait (restart_armed);
+      #(restart_delay);
+      func_clock_run[restart_domain] = 1'b1;
+      restart_armed = 1'b0;
+    end
+  end
+
+  function automatic void schedule_restart(int domain, int delay);
+    restart_domain = domain;
+    restart_delay = delay;
+    restart_armed = 1'b1;
+  endfunction
+
   // The faulted domain is the lowest enabled one and captures with four pulses, so its request
   // rises as the window opens. The stop lands +stop_at ps later, before or after the request
   // reaches the fast side and before its handshake can close.
@@ -571,12 +593,7 @@
     expect_start_refused(MASTER_TAP, "a domain fault open");
 
     // retried START, the clock resuming `resume` ns into the retries
-    fork
-      begin
-        #(resume * 1000);
-        func_clock_run[domain] = 1'b1;
-      end
-    join_none
+    schedule_restart(domain, resume * 1000);
     check_chain_in = 1'b0;
     while (!accepted && refused < 400) begin
       arm_run(cfg.patterns, cfg.length, cfg.pulses);
@@ -639,12 +656,7 @@
     #(stop_at);
     func_clock_run[domain] = 1'b0;
     stopped = cs_cycle;
-    fork
-      begin
-        wait_bist_cycles(resume);
-        func_clock_run[domain] = 1'b1;
-      end
-    join_none
+    schedule_restart(domain, resume * 2 * bist_half);
     wait_status(STATUS_BUSY_BIT, 1'b0, 800, seen);
     check(seen, "compressed scan still busy after the domain fault");
     clb_model_run_idle();
