@@ -522,7 +522,7 @@
   // The faulted domain is the lowest enabled one and captures with four pulses, so its request
   // rises as the window opens. The stop lands +stop_at ps later, before or after the request
   // reaches the fast side and before its handshake can close.
-  function automatic lbist_cfg_t fault_cfg(int domain);
+  function automatic lbist_cfg_t clock_fault_cfg(int domain);
     lbist_cfg_t cfg = lbist_cfg_from_plusargs();
     cfg.patterns = plusarg_int("patterns", 4);
     cfg.domains = 8'(((1 << NUM_DOMAINS) - 1) & ~((1 << domain) - 1));
@@ -581,7 +581,7 @@
     int stop_at = plusarg_int("stop_at", 0);
     int resume = plusarg_int("resume", 0);
     bit long_window = plusarg_int("long_window", 0) != 0;
-    lbist_cfg_t cfg = fault_cfg(domain);
+    lbist_cfg_t cfg = clock_fault_cfg(domain);
     logic [31:0] rdata;
     bit error;
     int cycles;
@@ -711,7 +711,7 @@
     int domain = plusarg_int("fault_domain", 1);
     int stop_at = plusarg_int("stop_at", 0);
     string resume = "before";
-    lbist_cfg_t cfg = fault_cfg(domain);
+    lbist_cfg_t cfg = clock_fault_cfg(domain);
     logic [31:0] status;
     logic [31:0] rdata;
     bit error;
