@@ -36,6 +36,7 @@ module clb_csr
     input  logic              [ RING_WIDTH-1:0] signature,
     input  logic                                test_active,
     input  logic              [NUM_DOMAINS-1:0] clock_fault_set,
+    input  logic              [NUM_DOMAINS-1:0] mode_open,
     output logic                                irq_status,
     output logic                                lbist_safe,
     output logic                                bist_done,
@@ -112,6 +113,10 @@ module clb_csr
   assign access = tap_valid ? tap_access : apb_access;
 
   // register state
+  logic                                   start_q;
+  logic                                   stop_q;
+  logic                                   mode_written_q;
+  logic                                   mode_open_q;
   logic                                   irq_enable_done;
   logic                                   status_done;
   logic                                   status_pass;
@@ -123,14 +128,21 @@ module clb_csr
   logic [NUM_DOMAINS-1:0]                 status_domain_fault;
   logic [ MASK_WORDS-1:0][DATA_WIDTH-1:0] mask_words;
 
+  // an accepted START counts as busy until the sequencer has taken it
+  logic                                   busy;
+  logic                                   mode_change_open;
+
+  assign busy = seq_status.busy || start_q;
+  assign mode_change_open = mode_written_q || mode_open_q;
+
   // register views
-  logic [ DATA_WIDTH-1:0]                 ctrl_value;
-  logic [ DATA_WIDTH-1:0]                 irq_enable_value;
-  logic [ DATA_WIDTH-1:0]                 status_value;
-  logic [ DATA_WIDTH-1:0]                 chain_cfg_value;
-  logic [ DATA_WIDTH-1:0]                 capture_cfg_value;
-  logic [ DATA_WIDTH-1:0]                 pulse_cfg_value;
-  logic [ DATA_WIDTH-1:0]                 toggle_cfg_value;
+  logic [DATA_WIDTH-1:0] ctrl_value;
+  logic [DATA_WIDTH-1:0] irq_enable_value;
+  logic [DATA_WIDTH-1:0] status_value;
+  logic [DATA_WIDTH-1:0] chain_cfg_value;
+  logic [DATA_WIDTH-1:0] capture_cfg_value;
+  logic [DATA_WIDTH-1:0] pulse_cfg_value;
+  logic [DATA_WIDTH-1:0] toggle_cfg_value;
 
   always_comb begin
     ctrl_value = '0;
@@ -141,7 +153,7 @@ module clb_csr
     irq_enable_value[IRQ_ENABLE_DONE_BIT] = irq_enable_done;
 
     status_value = '0;
-    status_value[STATUS_BUSY_BIT] = seq_status.busy;
+    status_value[STATUS_BUSY_BIT] = busy;
     status_value[STATUS_DONE_BIT] = status_done;
     status_value[STATUS_PASS_BIT] = status_pass;
     status_value[STATUS_FAIL_BIT] = status_fail;
@@ -171,99 +183,114 @@ module clb_csr
     toggle_cfg_value[TOGGLE_CFG_SEED_LSB+:TOGGLE_WIDTH] = cfg.toggle_seed;
   end
 
-  // address decode and read
-  word_addr_t                        mask_offset;
-  logic                              in_mask;
-  logic       [MASK_INDEX_WIDTH-1:0] mask_index;
-  logic                              mapped;
-  logic                              read_only;
-  logic                              locked;
-  logic       [      DATA_WIDTH-1:0] read_value;
+  // address decode
+  typedef struct packed {
+    logic                        mapped;
+    logic                        read_only;
+    logic                        locked;
+    logic                        ctrl;
+    logic                        command;
+    logic                        status;
+    logic                        irq_enable;
+    logic                        in_mask;
+    logic [MASK_INDEX_WIDTH-1:0] mask_index;
+  } target_t;
 
-  assign mask_offset = access.addr - ADDR_MASK_BASE;
-  assign in_mask = access.addr >= ADDR_MASK_BASE && mask_offset < word_addr_t'(MASK_WORDS);
-  assign mask_index = mask_offset[MASK_INDEX_WIDTH-1:0];
+  function automatic target_t decode(word_addr_t addr);
+    target_t    target;
+    word_addr_t offset;
+    offset = addr - ADDR_MASK_BASE;
+    target = '0;
+    target.mapped = 1'b1;
+    target.mask_index = offset[MASK_INDEX_WIDTH-1:0];
+    case (addr)
+      ADDR_ID, ADDR_ID_CHAINS, ADDR_SIGNATURE_LO, ADDR_SIGNATURE_HI, ADDR_PATTERN_INDEX,
+          ADDR_RUN_CYCLES:
+      target.read_only = 1'b1;
+      ADDR_COMMAND: target.command = 1'b1;
+      ADDR_CTRL: begin
+        target.locked = 1'b1;
+        target.ctrl   = 1'b1;
+      end
+      ADDR_IRQ_ENABLE: target.irq_enable = 1'b1;
+      ADDR_STATUS: target.status = 1'b1;
+      ADDR_CHAIN_CFG, ADDR_PATTERN_COUNT, ADDR_CAPTURE_CFG, ADDR_PULSE_CFG, ADDR_TOGGLE_CFG,
+          ADDR_SEED_LO, ADDR_SEED_HI, ADDR_EXPECT_LO, ADDR_EXPECT_HI:
+      target.locked = 1'b1;
+      default: begin
+        if (addr >= ADDR_MASK_BASE && offset < word_addr_t'(MASK_WORDS)) begin
+          target.locked  = 1'b1;
+          target.in_mask = 1'b1;
+        end else begin
+          target.mapped = 1'b0;
+        end
+      end
+    endcase
+    return target;
+  endfunction
+
+  target_t target;
+
+  assign target = decode(access.addr);
+
+  // read
+  logic [DATA_WIDTH-1:0] read_value;
 
   always_comb begin
-    mapped     = 1'b1;
-    read_only  = 1'b0;
-    locked     = 1'b0;
     read_value = '0;
     case (access.addr)
       ADDR_ID: begin
-        read_only  = 1'b1;
         read_value = ID_VALUE;
       end
       ADDR_ID_CHAINS: begin
-        read_only  = 1'b1;
         read_value = ID_CHAINS_VALUE;
       end
-      ADDR_COMMAND:    read_value = '0;
       ADDR_CTRL: begin
-        locked     = 1'b1;
         read_value = ctrl_value;
       end
       ADDR_IRQ_ENABLE: read_value = irq_enable_value;
-      ADDR_STATUS:     read_value = status_value;
+      ADDR_STATUS: read_value = status_value;
       ADDR_CHAIN_CFG: begin
-        locked     = 1'b1;
         read_value = chain_cfg_value;
       end
       ADDR_PATTERN_COUNT: begin
-        locked     = 1'b1;
         read_value = DATA_WIDTH'(cfg.pattern_count);
       end
       ADDR_CAPTURE_CFG: begin
-        locked     = 1'b1;
         read_value = capture_cfg_value;
       end
       ADDR_PULSE_CFG: begin
-        locked     = 1'b1;
         read_value = pulse_cfg_value;
       end
       ADDR_TOGGLE_CFG: begin
-        locked     = 1'b1;
         read_value = toggle_cfg_value;
       end
       ADDR_SEED_LO: begin
-        locked     = 1'b1;
         read_value = cfg.seed[DATA_WIDTH-1:0];
       end
       ADDR_SEED_HI: begin
-        locked     = 1'b1;
         read_value = cfg.seed[RING_WIDTH-1:DATA_WIDTH];
       end
       ADDR_EXPECT_LO: begin
-        locked     = 1'b1;
         read_value = cfg.expect_signature[DATA_WIDTH-1:0];
       end
       ADDR_EXPECT_HI: begin
-        locked     = 1'b1;
         read_value = cfg.expect_signature[RING_WIDTH-1:DATA_WIDTH];
       end
       ADDR_SIGNATURE_LO: begin
-        read_only  = 1'b1;
         read_value = signature[DATA_WIDTH-1:0];
       end
       ADDR_SIGNATURE_HI: begin
-        read_only  = 1'b1;
         read_value = signature[RING_WIDTH-1:DATA_WIDTH];
       end
       ADDR_PATTERN_INDEX: begin
-        read_only  = 1'b1;
-        read_value = DATA_WIDTH'(seq_status.pattern_index);
+        read_value = start_q ? '0 : DATA_WIDTH'(seq_status.pattern_index);
       end
       ADDR_RUN_CYCLES: begin
-        read_only  = 1'b1;
-        read_value = seq_status.run_cycles;
+        read_value = start_q ? DATA_WIDTH'(1) : seq_status.run_cycles;
       end
       default: begin
-        if (in_mask) begin
-          locked     = 1'b1;
-          read_value = mask_words[mask_index];
-        end else begin
-          mapped = 1'b0;
-        end
+        if (target.in_mask) read_value = mask_words[target.mask_index];
       end
     endcase
   end
@@ -280,19 +307,21 @@ module clb_csr
   assign compressed_config_valid = cfg.init_cycles >= INIT_CYCLES_WIDTH'(CODE_CYCLES);
   assign toggle_config_valid = cfg.toggle_weight <= TOGGLE_WEIGHT_WIDTH'(MAX_TOGGLE_WEIGHT) &&
       (!cfg.toggle_enable || cfg.toggle_weight == '0 || cfg.toggle_seed != '0);
-  assign config_valid = test_active && toggle_config_valid &&
+  assign config_valid = cfg.test_mode && test_active && toggle_config_valid &&
       (cfg.mode == MODE_LBIST ? lbist_config_valid : compressed_config_valid);
 
   // write rules
   logic [DATA_WIDTH-1:0] byte_mask;
+  logic [DATA_WIDTH-1:0] write_data;
   logic [DATA_WIDTH-1:0] written;
-  logic                  busy;
-  logic                  command_write;
   logic                  start_bit;
   logic                  stop_bit;
   logic                  start_request;
+  logic                  start_accept;
+  logic                  mode_write;
   logic                  write_refused;
   logic                  write_enable;
+  logic                  mask_write;
   logic                  config_refused;
   logic [DATA_WIDTH-1:0] status_clear;
 
@@ -302,26 +331,56 @@ module clb_csr
     end
   end
 
-  assign written = (read_value & ~byte_mask) | (access.wdata & byte_mask);
-  assign busy = seq_status.busy;
-  assign command_write = access.write && access.addr == ADDR_COMMAND;
-  assign start_bit = access.wdata[COMMAND_START_BIT] && byte_mask[COMMAND_START_BIT];
-  assign stop_bit = access.wdata[COMMAND_STOP_BIT] && byte_mask[COMMAND_STOP_BIT];
-  assign start_request = command_write && start_bit && !stop_bit;
+  assign write_data = access.wdata & byte_mask;
+  assign written = (read_value & ~byte_mask) | write_data;
+  assign start_bit = write_data[COMMAND_START_BIT];
+  assign stop_bit = write_data[COMMAND_STOP_BIT];
+  assign start_request = target.command && start_bit && !stop_bit;
+  assign mode_write = target.ctrl && access.wstrb[0];
   assign write_refused = access.write &&
-      (read_only || (locked && busy) || (start_request && (busy || !config_valid)));
-  assign write_enable = served && access.write && mapped && !write_refused;
-  assign config_refused = served && start_request && !busy && !config_valid;
-
-  assign cmd_start = served && start_request && !busy && config_valid;
-  assign cmd_stop = served && command_write && stop_bit;
-  assign status_clear = write_enable && access.addr == ADDR_STATUS ?
-      access.wdata & byte_mask & STATUS_W1C_MASK : '0;
+      (target.read_only || (target.locked && busy) || (mode_write && mode_change_open) ||
+       (start_request && (busy || !config_valid)));
+  assign write_enable = served && access.write && target.mapped && !write_refused;
+  assign mask_write = served && access.write && target.in_mask && !busy;
+  assign config_refused = served && access.write && start_request && !busy && !config_valid;
+  assign start_accept = served && access.write && start_request && !busy && config_valid;
+  assign status_clear = write_enable && target.status ? write_data & STATUS_W1C_MASK : '0;
 
   assign response = '{
-          error: !mapped || write_refused,
-          rdata: access.write || !mapped ? '0 : read_value
+          error: !target.mapped || write_refused,
+          rdata: access.write || !target.mapped ? '0 : read_value
       };
+
+  // commands
+  // START and STOP reach the sequencer one cycle after they are served, so that the access
+  // decode and the sequencer's next-phase logic are timed in separate cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+      stop_q  <= 1'b0;
+    end else begin
+      start_q <= start_accept;
+      stop_q  <= served && access.write && target.command && stop_bit;
+    end
+  end
+
+  assign cmd_start = start_q;
+  assign cmd_stop  = stop_q;
+
+  // mode change
+  // A CTRL write is refused while the last change of TEST_MODE is open in any domain. The
+  // domains report the change from the cycle after the write, so the write itself covers
+  // that first cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_written_q <= 1'b0;
+      mode_open_q    <= 1'b0;
+    end else begin
+      mode_written_q <= write_enable && mode_write &&
+          (access.wdata[CTRL_TEST_MODE_BIT] != cfg.test_mode);
+      mode_open_q <= |mode_open;
+    end
+  end
 
   // configuration registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -359,11 +418,20 @@ module clb_csr
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mask_words <= '0;
-    end else if (write_enable && in_mask) begin
-      mask_words[mask_index] <= written;
+  // mask words take whole bytes, so no merge with the old value is needed
+  for (genvar w = 0; w < MASK_WORDS; w++) begin : g_mask_word
+    logic selected;
+
+    assign selected = mask_write && target.mask_index == MASK_INDEX_WIDTH'(w);
+
+    for (genvar b = 0; b < STRB_WIDTH; b++) begin : g_byte
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mask_words[w][8*b+:8] <= '0;
+        end else if (selected && access.wstrb[b]) begin
+          mask_words[w][8*b+:8] <= access.wdata[8*b+:8];
+        end
+      end
     end
   end
 
@@ -372,7 +440,7 @@ module clb_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_enable_done <= 1'b0;
-    end else if (write_enable && access.addr == ADDR_IRQ_ENABLE) begin
+    end else if (write_enable && target.irq_enable) begin
       irq_enable_done <= written[IRQ_ENABLE_DONE_BIT];
     end
   end
@@ -393,7 +461,7 @@ module clb_csr
         status_done <= 1'b1;
         status_pass <= seq_status.pass;
         status_fail <= !seq_status.pass;
-      end else if (cmd_start) begin
+      end else if (start_accept) begin
         status_done <= 1'b0;
         status_pass <= 1'b0;
         status_fail <= 1'b0;
@@ -459,8 +527,26 @@ module clb_csr
   else $error("apb access not served in the cycle after the tap access");
 
   a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_start |-> !busy && !cmd_stop)
-  else $error("start issued while busy or with stop");
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> !busy)
+  else $error("start accepted while busy");
+
+  a_start_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept |=> cmd_start && busy)
+  else $error("accepted start not passed on in the next cycle");
+
+  a_start_needs_test_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_accept |-> cfg.test_mode && test_active)
+  else $error("start accepted outside test mode");
+
+  a_mode_write_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      served && access.write && mode_write && mode_change_open |-> !write_enable)
+  else $error("ctrl written while a mode change is open");
+
+  a_mode_stable_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_change_open |=> $stable(cfg.test_mode))
+  else $error("test mode changed while a mode change is open");
 
   a_locked_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) busy |=> $stable(cfg))

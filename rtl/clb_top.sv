@@ -102,6 +102,7 @@ module clb_top
   tap_state_e   tap_state;
   logic         bsr_tdo;
   logic         lbist_safe;
+  pin_control_t pin_control;
 
   clb_tap #(
       .IDCODE(IDCODE)
@@ -115,6 +116,7 @@ module clb_top
       .bist_rst_n      (bist_rst_n),
       .instruction     (instruction),
       .tap_state       (tap_state),
+      .pin_control     (pin_control),
       .bsr_tdo         (bsr_tdo),
       .engine_req      (tap_req),
       .engine_payload  (tap_req_payload),
@@ -135,6 +137,7 @@ module clb_top
       .tdi              (tdi),
       .instruction      (instruction),
       .tap_state        (tap_state),
+      .pin_control      (pin_control),
       .bsr_tdo          (bsr_tdo),
       .lbist_safe       (lbist_safe),
       .core_out         (core_out),
@@ -190,6 +193,7 @@ module clb_top
   logic            [RING_WIDTH-1:0] signature;
   logic                            test_active;
   logic           [NUM_DOMAINS-1:0] clock_fault_set;
+  logic           [NUM_DOMAINS-1:0] mode_open;
 
   clb_csr #(
       .NUM_CHAINS  (NUM_CHAINS),
@@ -224,6 +228,7 @@ module clb_top
       .signature       (signature),
       .test_active     (test_active),
       .clock_fault_set (clock_fault_set),
+      .mode_open       (mode_open),
       .irq_status      (irq_status),
       .lbist_safe      (lbist_safe),
       .bist_done       (bist_done),
@@ -355,6 +360,7 @@ module clb_top
         .capture_req (capture_req[d]),
         .pulse_count (cfg.pulses[d]),
         .test_ack    (test_ack[d]),
+        .mode_open   (mode_open[d]),
         .capture_done(capture_done[d]),
         .fast_idle   (fast_idle[d]),
         .fault_set   (clock_fault_set[d]),

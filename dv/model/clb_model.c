@@ -3,6 +3,7 @@
 
 #include "clb_model.h"
 #include "clb_phase_shifter_table.h"
+#include "clb_ring_table.h"
 
 #define RING_WIDTH 64
 #define HOLD_GROUPS 4
@@ -15,8 +16,6 @@
 #define MAX_STORED_SHIFTS 262144
 #define CHAIN_IN_WORDS (MAX_CHAINS / 32)
 
-#define RING_TAPS \
-  ((1ULL << 55) | (1ULL << 36) | (1ULL << 26) | (1ULL << 20) | (1ULL << 10))
 #define MISR_TAPS \
   ((1ULL << 51) | (1ULL << 35) | (1ULL << 19) | (1ULL << 14) | (1ULL << 11))
 #define TOGGLE_TAPS ((1u << 5) | (1u << 3) | (1u << 2))
@@ -109,6 +108,7 @@ struct lbist_result {
   long long stored_shifts;
   unsigned *chain_in;
   unsigned pattern_count;
+  int faulted;
 };
 
 struct compressed_state {
@@ -134,6 +134,7 @@ static struct {
   unsigned domain_mask;
   unsigned long long tap_mask[MAX_CHAINS];
   int test_active;
+  int mode_change_open;
   unsigned char x_source[MAX_CHAINS];
   unsigned stopped_domains;
   struct registers regs;
@@ -172,22 +173,33 @@ static int log2_int(int v) {
 }
 
 /* datapath steps */
+static const unsigned char (*injector_table(int num_channels))[2] {
+  if (num_channels == CLB_RING_LARGE_CHANNELS) return clb_ring_large_injectors;
+  if (num_channels == CLB_RING_SMALL_CHANNELS) return clb_ring_small_injectors;
+  return NULL;
+}
+
 static unsigned long long injection(unsigned channel_word, int num_channels) {
+  const unsigned char(*stages)[2] = injector_table(num_channels);
   unsigned long long j = 0;
-  int spacing = 32 / num_channels;
   int k;
+  if (!stages) return 0;
   for (k = 0; k < num_channels; k++) {
     if ((channel_word >> k) & 1u) {
-      j |= 1ULL << (spacing * k + 1);
-      j |= 1ULL << (spacing * k + 33);
+      j ^= 1ULL << stages[k][0];
+      j ^= 1ULL << stages[k][1];
     }
   }
   return j;
 }
 
+/* every stage takes its predecessor, and each destination also its source */
 static unsigned long long ring_advance(unsigned long long r) {
-  unsigned long long feedback = (r >> 63) ? (RING_TAPS | 1ULL) : 0ULL;
-  return (r << 1) ^ feedback;
+  unsigned long long next = (r << 1) | (r >> 63);
+  int f;
+  for (f = 0; f < CLB_RING_FEEDBACK_COUNT; f++)
+    next ^= ((r >> clb_ring_feedback[f][0]) & 1ULL) << clb_ring_feedback[f][1];
+  return next;
 }
 
 unsigned long long clb_model_ring_step(unsigned long long r, unsigned int channel_word,
@@ -385,23 +397,23 @@ static unsigned capture_domain_mask(unsigned pattern) {
   return 0;
 }
 
-static void core_capture_pattern(unsigned pattern) {
+/* returns 1 when a stopped domain faulted, which ends the run with no further capture */
+static int core_capture_pattern(unsigned pattern) {
   unsigned domains = capture_domain_mask(pattern);
   int d, pulse;
   core_normalize();
   for (d = 0; d < model.num_domains; d++) {
     int pulses = (int)((model.regs.pulse_cfg >> (2 * d)) & 3u) + 1;
     if (!((domains >> d) & 1u)) continue;
-
-    /* the done watchdog closes the handshake of a stopped domain, which keeps its state */
     if ((model.stopped_domains >> d) & 1u) {
       clb_model_clock_fault(d);
-      continue;
+      return 1;
     }
     for (pulse = 0; pulse < pulses; pulse++)
       capture_pulse(model.num_chains, model.num_domains, model.num_io, model.core_length, d,
                     model.core, NULL, model.x_source, model.row_scratch, model.row_saved);
   }
+  return 0;
 }
 
 /* compaction of one unload cycle, returns the channel word and sets unknown channels */
@@ -439,6 +451,7 @@ static void lbist_run(void) {
 
   core_resize((int)length);
   model.lbist.pattern_count = patterns;
+  model.lbist.faulted = 0;
   model.lbist.num_shifts = (long long)(patterns + 1) * length;
   model.lbist.stored_shifts =
       model.lbist.num_shifts < MAX_STORED_SHIFTS ? model.lbist.num_shifts : MAX_STORED_SHIFTS;
@@ -466,14 +479,19 @@ static void lbist_run(void) {
       q = clb_model_toggle_step(q);
       index++;
     }
-    if (p < patterns) core_capture_pattern(p);
+    if (p < patterns && core_capture_pattern(p)) {
+      model.lbist.faulted = 1;
+      break;
+    }
   }
 
   model.lbist.signature = misr;
-  model.lbist.signature_known = !x_seen;
+  model.lbist.signature_known = !x_seen && !model.lbist.faulted;
   model.lbist.run_cycles =
-      5LL + settle + (long long)patterns * (length + 2LL * settle + window) + length;
+      6LL + settle + (long long)patterns * (length + 2LL * settle + window) + length;
 }
+
+static void command_stop(void);
 
 /* compressed scan */
 static int cs_reserve(int shifts) {
@@ -552,7 +570,7 @@ static int cs_pattern_words(int high_cycles, const unsigned *words) {
 
   /* capture */
   model.cs.active_code = model.cs.shadow_code;
-  core_capture_pattern(model.cs.patterns);
+  if (core_capture_pattern(model.cs.patterns)) command_stop();
   model.cs.patterns++;
   return 0;
 }
@@ -590,14 +608,14 @@ static int cs_encode_plain(int num_shifts, int num_cares, const int *care_chain,
                            const int *care_pos, const int *care_value, unsigned *words) {
   int init_cycles = (int)((model.regs.chain_cfg >> 24) & 0xFFu);
   int channels = model.num_channels;
-  int spacing = 32 / channels;
+  const unsigned char(*injectors)[2] = injector_table(channels);
   int num_words = init_cycles + num_shifts;
   int num_vars = num_words * channels;
   int form_words = (num_vars + 63) / 64;
   int max_rows = num_cares + model.code_width;
   int group_chains = model.num_chains / HOLD_GROUPS;
-  static const int ring_tap_stages[] = {10, 20, 26, 36, 55};
   form_word *forms = NULL;
+  form_word *sources = NULL;
   form_word *stage[RING_WIDTH];
   form_word *equations = NULL;
   unsigned char *rhs = NULL;
@@ -616,13 +634,16 @@ static int cs_encode_plain(int num_shifts, int num_cares, const int *care_chain,
   if (num_shifts > 0x100000) return 0;
 
   forms = (form_word *)calloc((size_t)RING_WIDTH * form_words + 1, sizeof(form_word));
+  sources =
+      (form_word *)calloc((size_t)CLB_RING_FEEDBACK_COUNT * form_words + 1, sizeof(form_word));
   equations = (form_word *)calloc((size_t)(max_rows + 1) * form_words + 1, sizeof(form_word));
   rhs = (unsigned char *)calloc((size_t)max_rows + 1, 1);
   cares = (struct care *)calloc((size_t)num_cares + 1, sizeof(struct care));
   care_source = (int *)calloc((size_t)num_shifts * HOLD_GROUPS + 1, sizeof(int));
   assignment = (unsigned char *)calloc((size_t)num_vars + 1, 1);
   pivot_column = (int *)calloc((size_t)max_rows + 1, sizeof(int));
-  if (!forms || !equations || !rhs || !cares || !care_source || !assignment || !pivot_column)
+  if (!injectors || !forms || !sources || !equations || !rhs || !cares || !care_source ||
+      !assignment || !pivot_column)
     goto done;
   for (i = 0; i < RING_WIDTH; i++) stage[i] = forms + (size_t)i * form_words;
 
@@ -669,15 +690,19 @@ static int cs_encode_plain(int num_shifts, int num_cares, const int *care_chain,
   /* run the ring symbolically and take an equation for every care bit at its time */
   for (t = 0; t < num_words && next_care < num_cares; t++) {
     if (t > 0) {
-      form_word *feedback = stage[RING_WIDTH - 1];
+      form_word *last = stage[RING_WIDTH - 1];
+      for (i = 0; i < CLB_RING_FEEDBACK_COUNT; i++)
+        memcpy(sources + (size_t)i * form_words, stage[clb_ring_feedback[i][0]],
+               sizeof(form_word) * (size_t)form_words);
       for (i = RING_WIDTH - 1; i > 0; i--) stage[i] = stage[i - 1];
-      stage[0] = feedback;
-      for (i = 0; i < 5; i++) form_xor(stage[ring_tap_stages[i]], feedback, form_words);
+      stage[0] = last;
+      for (i = 0; i < CLB_RING_FEEDBACK_COUNT; i++)
+        form_xor(stage[clb_ring_feedback[i][1]], sources + (size_t)i * form_words, form_words);
     }
     for (j = 0; j < channels; j++) {
       int var = t * channels + j;
-      stage[spacing * j + 1][var / 64] ^= 1ULL << (var % 64);
-      stage[spacing * j + 33][var / 64] ^= 1ULL << (var % 64);
+      stage[injectors[j][0]][var / 64] ^= 1ULL << (var % 64);
+      stage[injectors[j][1]][var / 64] ^= 1ULL << (var % 64);
     }
     while (next_care < num_cares && cares[next_care].time == t) {
       form_word *row = equations + (size_t)rows * form_words;
@@ -750,6 +775,7 @@ static int cs_encode_plain(int num_shifts, int num_cares, const int *care_chain,
 
 done:
   free(forms);
+  free(sources);
   free(equations);
   free(rhs);
   free(cares);
@@ -770,6 +796,7 @@ static void registers_reset(void) {
   model.run.pattern_index_known = 1;
   model.run.run_cycles_known = 1;
   model.test_active = 0;
+  model.mode_change_open = 0;
 }
 
 static int busy(void) { return model.run.kind != RUN_NONE; }
@@ -850,7 +877,7 @@ static int configuration_valid(void) {
   unsigned toggle_seed = (model.regs.toggle_cfg >> 16) & 0xFFFFu;
   unsigned length = model.regs.chain_cfg & 0x1FFFu;
   unsigned init_cycles = (model.regs.chain_cfg >> 24) & 0xFFu;
-  if (!model.test_active) return 0;
+  if (!model.test_active || !(model.regs.ctrl & CTRL_TEST_MODE)) return 0;
   if (weight > MAX_TOGGLE_WEIGHT) return 0;
   if ((model.regs.toggle_cfg & TOGGLE_CFG_ENABLE) && weight != 0 && toggle_seed == 0) return 0;
   if (model.regs.ctrl & CTRL_MODE) return init_cycles >= (unsigned)model.code_cycles;
@@ -941,9 +968,16 @@ int clb_model_access(int master, int write, int word_addr, unsigned int wdata, i
 
   if (busy()) return 1;
   switch (word_addr) {
-    case ADDR_CTRL:
+    case ADDR_CTRL: {
+      unsigned old_mode = model.regs.ctrl & CTRL_TEST_MODE;
+      if (model.mode_change_open && (byte_mask & 0xFFu)) return 1;
       model.regs.ctrl = merge(model.regs.ctrl, wdata, byte_mask, CTRL_MODE | CTRL_TEST_MODE);
+      if ((model.regs.ctrl & CTRL_TEST_MODE) != old_mode) {
+        model.mode_change_open = 1;
+        model.test_active = 0;
+      }
       break;
+    }
     case ADDR_CHAIN_CFG:
       model.regs.chain_cfg = merge(model.regs.chain_cfg, wdata, byte_mask, CHAIN_CFG_MASK);
       break;
@@ -1027,20 +1061,37 @@ void clb_model_engine_reset(void) {
   registers_reset();
 }
 
-void clb_model_set_test_active(int active) { model.test_active = active != 0; }
+void clb_model_set_test_active(int active) {
+  model.test_active = active != 0;
+  if (model.test_active) model.mode_change_open = 0;
+}
+
+void clb_model_mode_change_closed(void) { model.mode_change_open = 0; }
+
+int clb_model_mode_change_open(void) { return model.mode_change_open; }
 
 /* events */
 void clb_model_run_complete(void) {
   if (model.run.kind != RUN_LBIST) return;
-  model.regs.signature = model.lbist.signature;
-  model.regs.pattern_index = model.lbist.pattern_count;
-  model.regs.run_cycles = (unsigned)model.lbist.run_cycles;
   model.regs.status &= ~(STATUS_PASS | STATUS_FAIL);
   model.regs.status |= STATUS_DONE;
-  model.regs.status |= model.lbist.signature == model.regs.expect ? STATUS_PASS : STATUS_FAIL;
   model.run.kind = RUN_NONE;
   model.run.stop_pending = 0;
   model.run.busy_known = 1;
+
+  /* a domain fault ends the run early with a fail */
+  if (model.lbist.faulted) {
+    model.regs.status |= STATUS_FAIL;
+    model.run.result_known = 1;
+    model.run.signature_known = 0;
+    model.run.pattern_index_known = 0;
+    model.run.run_cycles_known = 0;
+    return;
+  }
+  model.regs.signature = model.lbist.signature;
+  model.regs.pattern_index = model.lbist.pattern_count;
+  model.regs.run_cycles = (unsigned)model.lbist.run_cycles;
+  model.regs.status |= model.lbist.signature == model.regs.expect ? STATUS_PASS : STATUS_FAIL;
   model.run.result_known = model.lbist.signature_known;
   model.run.signature_known = model.lbist.signature_known;
   model.run.pattern_index_known = 1;
@@ -1060,7 +1111,9 @@ void clb_model_capture_timeout(void) {
   model.run.run_cycles_known = 0;
 }
 
+/* a test-mode watchdog report also closes the open mode change */
 void clb_model_clock_fault(int domain) {
+  model.mode_change_open = 0;
   model.regs.status |= STATUS_CLOCK_ERROR;
   if (domain >= 0 && domain < model.num_domains)
     model.regs.status |= 1u << (STATUS_DOMAIN_FAULT_LSB + domain);
