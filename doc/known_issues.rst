@@ -9,25 +9,7 @@ reported there, but do not fail it.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``engine_reset_pulse``
-     - Its TAP part expects ERROR for a write whose acknowledge reached the TAP
-       before the engine-reset flag. The specification now completes such an
-       access with OK, and the write is undone by the reset.
-   * - ``review_reset_read``
-     - Its TAP part expects ERROR or the old value for a read cut by an engine
-       reset before the next ``tck`` edge after Update-DR. The specification
-       now lets an unserved read complete after the reset with the reset
-       value, which takes longer than the test waits.
-   * - ``review_reset_tap_write``
-     - It expects nothing applied after an engine reset that lands before the
-       next ``tck`` edge after Update-DR. The specification now lets an
-       unserved write complete after the reset.
+None at present.
 
 Missed targets
 --------------
