@@ -889,11 +889,10 @@ top. The access tests write and check their own register values against the
 specification and do not pass their accesses to the model. The clock-fault
 tests check their runs against the model.
 
-Each sweep is split over several listed runs, so that every run stays short
-in Verilator. A run takes the points p of its sweep with p mod ``+slices``
-equal to ``+sweep``, so each run still spans the whole window and the listed
-runs together cover every point. ``+bist_mhz`` sets ``bist_clk`` to 400 or
-50 MHz. The access tests run the functional clocks at 50 MHz, because they play
+Every listed run covers one whole sweep. ``+slices=N`` and ``+sweep=K`` can
+split a sweep over several runs, each of which then takes the points p with
+p mod N equal to K, so that it still spans the whole window. ``+bist_mhz`` sets
+``bist_clk`` to 400 or 50 MHz. The access tests run the functional clocks at 50 MHz, because they play
 no part there and at 1 GHz they take most of the simulation time.
 
 .. list-table::
@@ -905,11 +904,11 @@ no part there and at 1 GHz they take most of the simulation time.
      - SEED_LO holds a random value and a write of its complement (every bit
        flips) is cut by the reset of its own master (``+source``). For
        ``presetn`` the pulse starts 0 to two cycles past the measured write
-       latency after PSEL, in steps of 1 ns (2.5 ns at 50 MHz), and spans one
+       latency after PSEL, in steps of 0.5 ns (1.25 ns at 50 MHz), and spans one
        or two rising edges of ``pclk``. For ``trst`` a 3 ns pulse lands 0 to
        4 TCK plus 6 ``bist_clk`` periods after the edge that enters Update-DR,
-       in 24 points. For ``tms`` five TMS-high clocks follow Update-DR. At
-       400 MHz ``bist_clk`` is held from before Update-DR and restarted at 20
+       in 48 points. For ``tms`` five TMS-high clocks follow Update-DR. At
+       400 MHz ``bist_clk`` is held from before Update-DR and restarted at 40
        points up to 3 TCK plus 6 ``bist_clk`` periods after it, and at 50 MHz
        the first of the five clocks is delayed by 0 to 6 ``bist_clk`` periods
        instead. The same master then at once writes SEED_HI or, at every other
@@ -926,7 +925,7 @@ no part there and at 1 GHz they take most of the simulation time.
        from six cycles before the shortest latency to one after the longest,
        in 1 ns steps. The read must end with PSLVERR or return the value, and
        the next read must end without error and return 0. For the TAP a pulse
-       of one ``bist_clk`` period lands at 24 points from the edge that leaves
+       of one ``bist_clk`` period lands at 48 points from the edge that leaves
        Update-DR to 20 ns past 4 TCK plus 6 ``bist_clk`` periods after it. The
        captured status must be ERROR, or OK with the value, and the next TAP
        read must give OK with 0. A pulse that starts before the take, or before

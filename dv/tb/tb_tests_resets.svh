@@ -126,13 +126,13 @@
         review_apb_raw(1'b1, ADDR_SEED_LO, $urandom, rdata, error, cycles);
         if (cycles > latency) latency = cycles;
       end
-      step = bist_half / 4 > 1000 ? bist_half / 4 : 1000;
+      step = bist_half / 8 > 500 ? bist_half / 8 : 500;
       points = (latency + 2) * 2 * pclk_half / step;
     end else if (source == "trst") begin
-      points = 24;
+      points = 48;
       step = (8 * tck_half + 12 * bist_half + 40_000) / points / 10 * 10;
     end else begin
-      points = 20;
+      points = 40;
       step = (bist_half < 5000 ? 6 * tck_half + 12 * bist_half + 40_000 :
               12 * bist_half + 40_000) / points / 10 * 10;
     end
@@ -290,7 +290,7 @@
   endtask
 
   task automatic read_ack_tap(logic [31:0] value, output int counts[2]);
-    int points = 24;
+    int points = 48;
     int step = (8 * tck_half + 12 * bist_half + 20_000) / points / 10 * 10;
     logic [31:0] rdata;
     logic [63:0] data_out;

@@ -7,6 +7,12 @@
     return selected < 0 || selected == part;
   endfunction
 
+  // The access tests slow the functional clocks, which play no part in them and at 1 GHz take
+  // most of the simulation time.
+  function automatic void review_slow_func_clocks();
+    for (int d = 0; d < NUM_DOMAINS; d++) set_func_period(d, 20_000 + 40 * d);
+  endfunction
+
   // live pins during lbist
   bit review_core_in_check = 1'b0;
   bit review_noise_on = 1'b0;
@@ -289,6 +295,7 @@
   endtask
 
   task automatic test_review_late_ack();
+    review_slow_func_clocks();
     if (review_part(0)) review_late_ack_timeout();
     review_late_ack_presetn();
   endtask
@@ -435,11 +442,13 @@
   endtask
 
   task automatic test_review_reset_read();
+    review_slow_func_clocks();
     if (review_part(0)) review_reset_read_apb();
     if (review_part(1)) review_reset_tap(1'b0);
   endtask
 
   task automatic test_review_reset_tap_write();
+    review_slow_func_clocks();
     review_reset_tap(1'b1);
   endtask
 
@@ -574,6 +583,7 @@
     logic [31:0] rdata;
     logic [63:0] captured[5];
     bit error;
+    review_slow_func_clocks();
     foreach (halves[h]) begin
       int last = 12 * tck_half + 20 * halves[h];
       int step = ((last / 14 + 9) / 10) * 10;
@@ -585,7 +595,7 @@
       end
       for (int kind = 0; kind < 3; kind++) begin
         int points = kind == 1 ? 14 : kind == 2 ? 10 : 6;
-        if (!review_part(3 * h + kind)) continue;
+        if (!review_part(h)) continue;
         for (int p = 0; p < points; p++) begin
           int at = p * step + 10 * ($urandom % (step / 10));
           int low_extra = 10 * ($urandom % (2 * tck_half / 10));
