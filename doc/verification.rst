@@ -909,9 +909,10 @@ no part there and at 1 GHz they take most of the simulation time.
        4 TCK plus 6 ``bist_clk`` periods after the edge that enters Update-DR,
        in 48 points. For ``tms`` five TMS-high clocks follow Update-DR. At
        400 MHz ``bist_clk`` is held from before Update-DR and restarted at 40
-       points up to 3 TCK plus 6 ``bist_clk`` periods after it, and at 50 MHz
-       the first of the five clocks is delayed by 0 to 6 ``bist_clk`` periods
-       instead. The same master then at once writes SEED_HI or, at every other
+       points up to 3 TCK plus 6 ``bist_clk`` periods after it. At 50 MHz every
+       other point delays the first of the five clocks by 0 to 8 ``bist_clk``
+       periods instead, and the points between hold ``bist_clk`` and restart
+       it 0 to 4 periods after Update-DR. The same master then at once writes SEED_HI or, at every other
        pair of points, writes START to a configured LBIST run. That access must
        end without error, and after START, STATUS.BUSY must read 1. SEED_LO
        must read the old or the new value whole, the new value if the cut write

@@ -80,8 +80,9 @@
 
   // TAP write to SEED_LO cut by five TMS-high clocks straight after Update-DR, the first of
   // them late by `delay` ps
-  // A slow bist_clk serves the write only after the earliest Test-Logic-Reset, so the reset is
-  // moved by a longer low phase of tck instead of a held bist_clk.
+  // A slow bist_clk serves the write only about when the earliest Test-Logic-Reset comes, so at
+  // 50 MHz every other point moves the reset later by a longer low phase of tck, and the others
+  // hold bist_clk from before Update-DR to move the service later.
   task automatic cut_tap_write_late(logic [31:0] value, int delay);
     logic [63:0] data_in = {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_SEED_LO), value};
     logic bit_out;
@@ -177,6 +178,7 @@
         logic [63:0] captured[4];
         if (source == "trst") review_tap_cut_write(1'b1, at, 0, 0, value_new);
         else if (bist_half < 5000) cut_tap_write_held(value_new, at);
+        else if (p % 2 == 0) cut_tap_write_held(value_new, at / 2);
         else cut_tap_write_late(value_new, at);
         words[0] = next_word;
         words[1] = 64'(ADDR_SEED_LO) << DATA_WIDTH;
