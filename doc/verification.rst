@@ -989,6 +989,61 @@ Every ``dom_clk`` edge in these tests is also checked by the monitor of DR-1,
 which fails an edge that matches neither or both of its clocks and a pulse
 that is shorter or longer than its source clock's.
 
+``capture_fault_lbist`` and ``capture_fault_cs`` in ``dv/tb/tb_tests_fault.svh``
+cover the same DR-14 faults with the stop counted in capture pulses and one
+other domain enabled.
+
+Reset and clock-fault results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 39 runs of these tests in ``dv/tests.list`` pass in the four-state
+simulator on the design with the flush handshake, the clock controller's two
+watchdogs and the run end on a domain fault. The sweeps of ``reset_write_cut``
+and ``reset_read_ack`` also passed whole in both builds with seeds 21 and 22,
+and the clock-fault tests with ``+stop_at`` from 0 to 8 ns and several
+``+resume`` values in both builds. RESULTS_VERILATOR
+
+A sweep only shows something if it reaches both outcomes, so the tests print
+how often each occurred. The figures below are from the runs of
+``dv/tests.list`` in the four-state simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Outcomes and measurements
+   * - ``reset_write_cut``, ``presetn``
+     - The new value stood in 61 of 80 and 77 of 104 points at 400 MHz and in
+       71 or 72 of 131 at 50 MHz, the old value in the rest
+   * - ``reset_write_cut``, ``trst``
+     - The new value stood in 40 or 41 of 48 points at each clock
+   * - ``reset_write_cut``, ``tms``
+     - The new value stood in 26 or 27 of 40 points at 400 MHz and in 38 or
+       39 of 40 at 50 MHz
+   * - ``reset_read_ack``
+     - 7 to 35 reads per run ended with an error and the rest returned the
+       value
+   * - ``reset_first_access``
+     - At 250 and 400 MHz with ``+clb_sync_random``, the first APB access took
+       15 to 18 ``pclk`` cycles after ``presetn`` (bound 21) and 21 to 26 after
+       ``bist_rst_n`` (bound 31). The first TAP write was complete after 2 or
+       3 Run-Test/Idle cycles after Test-Logic-Reset (bound 6) and after 13 to
+       16 after ``bist_rst_n`` (bound 24)
+   * - ``clock_fault_lbist``
+     - 1 to 27 STARTs were refused before the clock resumed and the fault was
+       released
+   * - ``clock_fault_mode``
+     - The stuck mode change was reported 1031 to 1037 ``bist_clk`` cycles
+       after its write completed
+
+On the design before these fixes (the clock controller with one watchdog and
+no run end on a domain fault), ``clock_fault_lbist``, ``clock_fault_cs`` and
+``clock_fault_mode`` failed: TEST_ACTIVE read 1 while the faulted domain's
+handshake was open, compressed scan stayed busy after the fault, and a window
+longer than the watchdog still set CAPTURE_TIMEOUT. The access tests passed
+on the design before the flush handshake as well, so they have not been shown
+to find the faults of DR-11 and DR-12 in a design that has them.
+
 Compressed-scan tests
 ---------------------
 
