@@ -895,11 +895,10 @@ top. The access tests write and check their own register values against the
 specification and do not pass their accesses to the model. The clock-fault
 tests check their runs against the model.
 
-Each sweep is split over several listed runs, so that every run stays short
-in Verilator. A run takes the points p of its sweep with p mod ``+slices``
-equal to ``+sweep``, so each run still spans the whole window and the listed
-runs together cover every point. ``+bist_mhz`` sets ``bist_clk`` to 400 or
-50 MHz. The access tests run the functional clocks at 50 MHz, because they play
+Every listed run covers one whole sweep. ``+slices=N`` and ``+sweep=K`` can
+split a sweep over several runs, each of which then takes the points p with
+p mod N equal to K, so that it still spans the whole window. ``+bist_mhz`` sets
+``bist_clk`` to 400 or 50 MHz. The access tests run the functional clocks at 50 MHz, because they play
 no part there and at 1 GHz they take most of the simulation time.
 
 .. list-table::
@@ -911,14 +910,15 @@ no part there and at 1 GHz they take most of the simulation time.
      - SEED_LO holds a random value and a write of its complement (every bit
        flips) is cut by the reset of its own master (``+source``). For
        ``presetn`` the pulse starts 0 to two cycles past the measured write
-       latency after PSEL, in steps of 1 ns (2.5 ns at 50 MHz), and spans one
+       latency after PSEL, in steps of 0.5 ns (1.25 ns at 50 MHz), and spans one
        or two rising edges of ``pclk``. For ``trst`` a 3 ns pulse lands 0 to
        4 TCK plus 6 ``bist_clk`` periods after the edge that enters Update-DR,
-       in 24 points. For ``tms`` five TMS-high clocks follow Update-DR. At
-       400 MHz ``bist_clk`` is held from before Update-DR and restarted at 20
-       points up to 3 TCK plus 6 ``bist_clk`` periods after it, and at 50 MHz
-       the first of the five clocks is delayed by 0 to 6 ``bist_clk`` periods
-       instead. The same master then at once writes SEED_HI or, at every other
+       in 48 points. For ``tms`` five TMS-high clocks follow Update-DR. At
+       400 MHz ``bist_clk`` is held from before Update-DR and restarted at 40
+       points up to 3 TCK plus 6 ``bist_clk`` periods after it. At 50 MHz every
+       other point delays the first of the five clocks by 0 to 8 ``bist_clk``
+       periods instead, and the points between hold ``bist_clk`` and restart
+       it 0 to 4 periods after Update-DR. The same master then at once writes SEED_HI or, at every other
        pair of points, writes START to a configured LBIST run. That access must
        end without error, and after START, STATUS.BUSY must read 1. SEED_LO
        must read the old or the new value whole, the new value if the cut write
@@ -932,7 +932,7 @@ no part there and at 1 GHz they take most of the simulation time.
        from six cycles before the shortest latency to one after the longest,
        in 1 ns steps. The read must end with PSLVERR or return the value, and
        the next read must end without error and return 0. For the TAP a pulse
-       of one ``bist_clk`` period lands at 24 points from the edge that leaves
+       of one ``bist_clk`` period lands at 48 points from the edge that leaves
        Update-DR to 20 ns past 4 TCK plus 6 ``bist_clk`` periods after it. The
        captured status must be ERROR, or OK with the value, and the next TAP
        read must give OK with 0. A pulse that starts before the take, or before
@@ -994,6 +994,61 @@ no part there and at 1 GHz they take most of the simulation time.
 Every ``dom_clk`` edge in these tests is also checked by the monitor of DR-1,
 which fails an edge that matches neither or both of its clocks and a pulse
 that is shorter or longer than its source clock's.
+
+``capture_fault_lbist`` and ``capture_fault_cs`` in ``dv/tb/tb_tests_fault.svh``
+cover the same DR-14 faults with the stop counted in capture pulses and one
+other domain enabled.
+
+Reset and clock-fault results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 39 runs of these tests in ``dv/tests.list`` pass in the four-state
+simulator on the design with the flush handshake, the clock controller's two
+watchdogs and the run end on a domain fault. The sweeps of ``reset_write_cut``
+and ``reset_read_ack`` also passed whole in both builds with seeds 21 and 22,
+and the clock-fault tests with ``+stop_at`` from 0 to 8 ns and several
+``+resume`` values in both builds. RESULTS_VERILATOR
+
+A sweep only shows something if it reaches both outcomes, so the tests print
+how often each occurred. The figures below are from the runs of
+``dv/tests.list`` in the four-state simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Outcomes and measurements
+   * - ``reset_write_cut``, ``presetn``
+     - The new value stood in 61 of 80 and 77 of 104 points at 400 MHz and in
+       71 or 72 of 131 at 50 MHz, the old value in the rest
+   * - ``reset_write_cut``, ``trst``
+     - The new value stood in 40 or 41 of 48 points at each clock
+   * - ``reset_write_cut``, ``tms``
+     - The new value stood in 26 or 27 of 40 points at 400 MHz and in 38 or
+       39 of 40 at 50 MHz
+   * - ``reset_read_ack``
+     - 7 to 35 reads per run ended with an error and the rest returned the
+       value
+   * - ``reset_first_access``
+     - At 250 and 400 MHz with ``+clb_sync_random``, the first APB access took
+       15 to 18 ``pclk`` cycles after ``presetn`` (bound 21) and 21 to 26 after
+       ``bist_rst_n`` (bound 31). The first TAP write was complete after 2 or
+       3 Run-Test/Idle cycles after Test-Logic-Reset (bound 6) and after 13 to
+       16 after ``bist_rst_n`` (bound 24)
+   * - ``clock_fault_lbist``
+     - 1 to 27 STARTs were refused before the clock resumed and the fault was
+       released
+   * - ``clock_fault_mode``
+     - The stuck mode change was reported 1031 to 1037 ``bist_clk`` cycles
+       after its write completed
+
+On the design before these fixes (the clock controller with one watchdog and
+no run end on a domain fault), ``clock_fault_lbist``, ``clock_fault_cs`` and
+``clock_fault_mode`` failed: TEST_ACTIVE read 1 while the faulted domain's
+handshake was open, compressed scan stayed busy after the fault, and a window
+longer than the watchdog still set CAPTURE_TIMEOUT. The access tests passed
+on the design before the flush handshake as well, so they have not been shown
+to find the faults of DR-11 and DR-12 in a design that has them.
 
 Compressed-scan tests
 ---------------------
