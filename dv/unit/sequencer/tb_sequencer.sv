@@ -1452,6 +1452,8 @@ module tb_sequencer;
     settle_window = 2 * c.settle + c.window;
     loads = $urandom_range(4, 1);
     add_load(pin, $urandom_range(c.settle + 4, 0), $urandom_range(3, 0));
+    // the first full load must not end before the engine is ready
+    while (pin.size() < c.settle + 2) pin.push_back(1'b0);
     for (int k = 0; k < loads; k++)
       add_load(pin, c.init_cycles + $urandom_range(8, 0), settle_window + $urandom_range(4, 1));
     add_load(pin, 0, 4);
