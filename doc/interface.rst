@@ -1716,6 +1716,8 @@ means the falling edge of ``tck`` in Test-Logic-Reset entered by TMS.
        ``bist_clk`` that changes the LBIST safe state
    * - ``core_in`` select (update stage or ``pad_in``)
      - falling edge of ``tck`` in Update-IR, Test-Logic-Reset
+   * - ``core_in`` under an isolating instruction
+     - the select's events, falling edge of ``tck`` in Update-DR
    * - ``core_in`` forced to 0
      - rising edge of ``bist_clk`` that changes the LBIST safe state
    * - ``lane_tx_hiz``
