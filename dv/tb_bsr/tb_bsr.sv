@@ -226,6 +226,7 @@ module tb_bsr;
   `include "tb_bsr_apb.svh"
   `include "tb_bsr_tests.svh"
   `include "tb_bsr_assertions.svh"
+  `include "tb_bsr_pins.svh"
 
   // watchdog
   initial begin
@@ -249,6 +250,7 @@ module tb_bsr;
       "bsr_ac_train": test_ac_lanes(IR_EXTEST_TRAIN);
       "bsr_lbist_safe": test_lbist_safe();
       "bsr_trst_train": test_trst_train();
+      "bsr_pin_timing": test_pin_timing();
       default: fail_check($sformatf("unknown test %s", test_name));
     endcase
 
