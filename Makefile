@@ -5,6 +5,7 @@ UNITS := sequencer clock_controller
 BUILD_DIR := build
 NPROC := $(shell nproc)
 TEST_TIMEOUT ?= 600
+COMPILE_TIMEOUT ?= 1800
 
 PYTHON := .venv/bin/python
 LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
@@ -98,7 +99,8 @@ unit_verilator = mkdir -p $(VERILATOR_DIR) && verilator $(VERILATOR_SIM_FLAGS) \
 	&& $(VERILATOR_DIR)/unit_$(1)/Vunit +verilator+coverage+file+$(COVERAGE_DATA)/unit_$(1)_verilator.dat
 
 # ONLY=REGEX runs just the runs and checks whose names match, for example ONLY='^lbist/small/'
-RUNNER = python3 scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --builds "$(BUILDS)" \
+RUNNER = python3 scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
+	--compile-timeout $(COMPILE_TIMEOUT) --builds "$(BUILDS)" \
 	$(if $(ONLY),--only '$(ONLY)') $(BENCHES)
 
 test:

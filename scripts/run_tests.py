@@ -90,13 +90,15 @@ class Job:
         self.seconds = None
 
 
-def execute(job, timeout):
+def execute(job, timeout, compile_timeout=None):
     if job.after is not None and job.after.result != "ok":
         job.result = "failed"
         job.detail = "compile failed, see " + job.after.log_path
         return job
     # compiles hold up every run of their testbench, so they get the processor first
     niceness = 0 if job.kind == "compile" else 5
+    if job.kind == "compile" and compile_timeout:
+        timeout = compile_timeout
     code, job.seconds = run_command(job.command, job.log_path, timeout, niceness)
     if code is None:
         job.detail = "timed out after %d s" % timeout
@@ -109,7 +111,7 @@ def execute(job, timeout):
     return job
 
 
-def run_pool(jobs, workers, timeout, durations):
+def run_pool(jobs, workers, timeout, compile_timeout, durations):
     # start the job with the longest chain of work behind it first, a compile
     # counting the longest run that waits for it
     def estimate(job):
@@ -130,7 +132,7 @@ def run_pool(jobs, workers, timeout, durations):
                     break
                 if job.after is None or job.after.result is not None:
                     waiting.remove(job)
-                    running[pool.submit(execute, job, timeout)] = job
+                    running[pool.submit(execute, job, timeout, compile_timeout)] = job
             done, _ = concurrent.futures.wait(
                 running, return_when=concurrent.futures.FIRST_COMPLETED
             )
@@ -152,6 +154,7 @@ def main():
     parser.add_argument("--known", default="dv/known_failures.list")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--compile-timeout", type=int, default=1800)
     parser.add_argument("--builds", default="large small")
     parser.add_argument(
         "--simulator",
@@ -292,7 +295,8 @@ def main():
             results.append("%s %s\n" % (status, job.name))
 
     start = time.monotonic()
-    for job in run_pool(list(compile_jobs.values()) + run_jobs, args.jobs, args.timeout, durations):
+    jobs = list(compile_jobs.values()) + run_jobs
+    for job in run_pool(jobs, args.jobs, args.timeout, args.compile_timeout, durations):
         report(job)
     for what, why in missing:
         counts["failed"] += 1
