@@ -337,45 +337,206 @@ Assertions
 Cover points
 ------------
 
+The cover points of the test plan are collected in ``dv/tb/tb_cover.svh``
+from the ports and from the testbench's own transactions, never from inside
+the RTL. Port monitors decode every APB transfer and every TAP scan (state by
+the IEEE Std 1149.1 table, instruction, register access fields and captured
+status), and keep a copy of the configuration that either master has written
+with success. A phase tracker classifies every ``bist_clk`` cycle from
+``cut_scan_en``, ``cut_test_mode``, the source of each ``dom_clk`` edge, the
+registered ``scan_en`` pin, ``bist_done`` and STATUS reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Cycle seen at the ports
+   * - LOAD
+     - ``cut_scan_en`` high before the first shift of a run (LBIST load, fill
+       and settle, compressed scan until the first load)
+   * - INIT
+     - compressed scan, the INIT_CYCLES cycles that follow a registered
+       ``scan_en`` high without a shift pulse
+   * - SHIFT
+     - ``cut_scan_en`` high with a ``dom_clk`` edge from ``bist_clk``
+   * - SETTLE_LOW
+     - ``cut_scan_en`` low in a run, before any capture pulse
+   * - CAPTURE
+     - ``cut_scan_en`` low, after a ``dom_clk`` edge from ``func_clk``
+   * - SETTLE_HIGH
+     - ``cut_scan_en`` high after a capture, before the next shift or init
+       cycle
+   * - COMPARE
+     - LBIST, ``cut_scan_en`` low after the last of (P + 1) L shifts
+   * - DONE
+     - the cycle in which ``bist_done`` rises
+   * - IDLE
+     - no run: test mode off, after ``bist_done``, an engine reset, a STOP
+       request or a STATUS read with BUSY clear
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+     - Sampled
+   * - ``cg_phase``
+     - Each phase of each mode, and 25 transitions: the normal sequence of
+       each mode, a load without shift in compressed scan, STOP from load,
+       shift, capture and (compressed scan) settle, and a capture timeout
+     - at every change of phase
+   * - ``cg_run``
+     - SEQUENTIAL and ROTATE crossed with 1 to ``NUM_DOMAINS`` enabled
+       domains, low-toggle off and weights 0 to 4
+     - in the first cycle of each run
+   * - ``cg_pulses``
+     - Each domain crossed with 1 to 4 capture pulses
+     - at the end of each capture sequence, for every domain that pulsed
+   * - ``cg_mask``
+     - NONE, MASK_ONE, OBSERVE_ONE and MASK_ALL
+     - after the init cycles, from the channel words registered in them
+   * - ``cg_event``
+     - STOP, ``trst_n``, Test-Logic-Reset by TMS, ``presetn`` and
+       ``bist_rst_n``, crossed with the five phases of an LBIST run and the
+       six of compressed scan
+     - at the STOP request (PSEL or Update-DR) and at each reset
+   * - ``cg_race``
+     - An APB write to the register of a TAP write in flight, and the same on
+       COMMAND
+     - at the end of the APB write. A TAP access is in flight for 4 ``tck``
+       plus 6 ``bist_clk`` periods from Update-DR
+   * - ``cg_apb_error``
+     - PSLVERR for an unmapped address, a read-only register, a register
+       locked while busy, START while busy, START with an invalid
+       configuration, an engine reset and the timeout
+     - at each PSLVERR
+   * - ``cg_tap_error``
+     - The same kinds for status ERROR, without the timeout, which the TAP
+       does not have
+     - at each captured ERROR, for the access it reports
+   * - ``cg_tap_status``
+     - OK, PENDING, ERROR and IGNORED
+     - at each capture of the register access status
+   * - ``cg_tap``
+     - 11 instructions (the 10 listed and one unlisted opcode) crossed with
+       the 15 states other than Test-Logic-Reset, which always holds IDCODE
+     - at each rising edge of ``tck``
+
+Two cover properties complete them: ``cover_capture_overrun`` (``scan_en``
+rises while ``cut_scan_en`` is low in compressed scan) and
+``cover_done_interrupt`` (``irq`` rises within 16 ``pclk`` cycles of
+``bist_done``).
+
+Verilator collects covergroups with ``--coverage-user`` and writes their bins
+to the coverage data file of each run. It collects plain bins and crosses only
+and returns 0 from ``get_coverage()``, so every transition is a value of one
+encoded coverpoint and the bins are read from the data files.
+``dv/coverage.vlt`` turns coverage off for every testbench file except
+``tb_cover.svh``, because ``coverage_off`` also drops cover properties.
+``make coverage`` sums the bins of every Verilator run of ``make test`` per
+build, prints each covergroup with the number of bins hit, names every bin not
+hit, and fails when a bin is not hit in either build. The four-state simulator
+compiles the same covergroups but writes no coverage data.
+
+Three tests exist for cover points that no other test reaches.
+``tap_instruction_states`` holds every instruction through every state of the
+TAP, shifting zeros so that REG_ACCESS starts only reads, and ends with an
+Update-DR while an access is pending with ``bist_clk`` stopped, which must give
+PENDING, then IGNORED, then OK once the clock runs. ``capture_domains`` runs
+both capture modes with every number of enabled domains, a random set of each
+size and random pulse counts, against the model. ``phase_events`` (with
+``+compressed=1`` for compressed scan) waits for each phase of a run and then
+applies STOP, a ``trst_n`` pulse, Test-Logic-Reset by TMS, a ``presetn`` pulse
+or a ``bist_rst_n`` pulse. After a reset of a master the run must go on
+shifting, after STOP and the engine reset BUSY must fall with no result, and
+after the engine reset CTRL must read 0. Its accesses are not given to the
+model, which does not follow resets in the middle of a run.
+
+These cover points cannot be collected, for the reasons given:
+
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Reached by
-   * - Each of the 32 TAP transitions
-     - ``tap_states``
-   * - TAP and APB write to one register in one engine cycle, each order
-     - ``masters_race`` (the counts of each order are printed)
-   * - START from both masters, each master winning
-     - ``masters_race``
-   * - Each reset alone with an access in its first cycle after
-     - ``reset_alone``, ``engine_reset_pulse``, ``slow_tester``
-   * - APB timeout with ``bist_clk`` stopped
-     - ``apb_bist_clk_stopped``
-   * - STOP in shift and in capture from each master
-     - ``lbist_stop``
-   * - Capture timeout
-     - ``lbist_stop_slow_domain``
-   * - PULSES 1 to 4, SEQUENTIAL and ROTATE
-     - ``lbist`` lines
-   * - Toggle weights 0 to 4 and low-toggle off
-     - ``lbist`` lines, ``low_toggle_rate``
-   * - L = 1 and L = 4096, P = 1
-     - ``lbist`` lines
-   * - ``func_clk`` faster and slower than ``bist_clk``
-     - ``lbist`` lines
-   * - CLOCK_ERROR with DOMAIN_FAULT
-     - ``lbist_clock_fault``
-   * - X source unmasked and masked
-     - ``x_sources``
+     - Reason
+   * - X source unmasked and masked, X on a chain the mask code masks
+     - Verilator is two-state, so no X reaches the MISR. ``x_sources`` and
+       ``cs_mask_code`` check both cases in the four-state simulator, which
+       writes no coverage data
+   * - Which master is served first when both meet in one engine cycle
+     - The order is not visible at the ports. ``masters_race`` prints how often
+       each order was found from the outcome
+
+Random start state
+------------------
+
+A line of ``dv/tests.list`` or ``dv/tests_bsr.list`` with ``+random_state``
+starts every flop and latch of ``clb_top`` from a random two-state value (see
+``tools/``). The lines with it run ``lbist``, ``cs_random``, ``reset_alone``,
+``reg_write_read``, ``masters_race`` and ``bsr_pin_timing`` in both builds,
+and three other boundary-scan tests.
+
+From such a start a reset synchronizer can already hold its reset level when
+the reset is asserted, so the logic behind it sees no falling edge and is
+cleared at its first clock edge in reset instead. The checks of reset values
+(``assert_engine_reset_values`` and ``assert_reset_values``) therefore start
+at the second ``bist_clk`` or ``pclk`` edge in reset, and the ``dom_clk``
+checks start once the first reset has ended.
+
+Coverage exclusions
+-------------------
+
+``dv/coverage_exclusions.list`` gives each excluded range as the file, the text
+of its first line, the text of its last line and the reason, separated by
+``|``. ``make coverage`` finds the range by the text, with leading and trailing
+blanks ignored, so an edit elsewhere in the file moves the range with its code.
+An exclusion fails ``make coverage`` when its first line is not found exactly
+once, when no line after it matches its last line, or when the range holds no
+coverage point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - Reason
+   * - ``input_stages`` in ``clb_misr.sv`` and the constant functions of
+       ``clb_ring_generator.sv``
+     - constant functions, evaluated only during elaboration for a localparam
+   * - The named properties of ``clb_bsr.sv``
+     - Verilator places their points at the declaration and never counts them,
+       although the assertions are evaluated on every ``tck`` edge
+
+Pin control timing
+------------------
+
+``dv/tb_bsr/tb_bsr_pins.svh`` judges every change of ``pad_out``, ``pad_oe``,
+``core_in``, ``lane_tx_hiz``, ``lane_tx_test_en``, ``lane_ac_mode`` and
+``lane_rx_init`` in every boundary-scan test. A change is judged 1 ps after it
+happens, against the events of its own time step: the falling edge of ``tck``
+in Update-IR, Update-DR or Test-Logic-Reset, a rising edge of ``tck`` entering
+or leaving an update state, a rising edge of ``bist_clk``, and changes of
+``core_out``, ``core_oe`` and ``pad_in``. Each output is allowed the events of
+the pin control timing table for the instruction in effect at the change.
+``core_in`` may also change at the falling edge of ``tck`` in Update-DR under
+an isolating instruction, where the pin table gives it the input cell's update
+stage. Changes while ``trst_n`` is low or at its falling edge are not judged,
+and its release may change nothing.
+
+``bsr_pin_timing`` drives 300 random steps: loads of a random instruction (the
+ten listed and an unlisted opcode), DR scans with random data (zeros under
+REG_ACCESS, so that only reads start), random TMS walks with TDI low, ``trst_n``
+pulses, changes of the LBIST safe state through CTRL, and idle cycles, while
+``core_out`` and ``core_oe`` change on every ``bist_clk`` cycle. The pins are
+also compared with the boundary-scan model at every sample point. A change of
+``lane_ac_mode`` forced by the testbench in Shift-DR, tried once on a copy of
+the testbench, was reported by the monitor.
 
 Not yet covered
 ---------------
 
 Compressed scan and boundary scan have no tests yet. The tester driver, the
 ``scan_out`` record and the lane receiver inputs are in place for them, and
-``pins_safe`` does not yet load EXTEST. The cover points above are reached by
-the listed runs but are not yet collected as covergroups.
+``pins_safe`` does not yet load EXTEST.
 
 Mutation testing
 ----------------
