@@ -74,17 +74,40 @@ module clb_sequencer
   end
 
   // configuration terms
+  // The compares are registered, which keeps them out of the next-phase logic. The
+  // configuration cannot change from the cycle in which the register file serves START, one
+  // cycle before the sequencer takes it, until the run ends.
   logic   lbist;
   logic   settle_zero;
   logic   window_zero;
+  logic   chain_one;
+  logic   settle_one;
+  logic   window_one;
+  logic   init_one;
   count_t chain_length;
   count_t settle_length;
   count_t window_length;
   count_t init_length;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_zero <= 1'b1;
+      window_zero <= 1'b1;
+      chain_one   <= 1'b0;
+      settle_one  <= 1'b0;
+      window_one  <= 1'b0;
+      init_one    <= 1'b0;
+    end else begin
+      settle_zero <= cfg.se_settle == '0;
+      window_zero <= cfg.capture_window == '0;
+      chain_one   <= cfg.chain_length == CHAIN_LENGTH_WIDTH'(1);
+      settle_one  <= cfg.se_settle == SE_SETTLE_WIDTH'(1);
+      window_one  <= cfg.capture_window == CAPTURE_WINDOW_WIDTH'(1);
+      init_one    <= cfg.init_cycles == INIT_CYCLES_WIDTH'(1);
+    end
+  end
+
   assign lbist         = cfg.mode == MODE_LBIST;
-  assign settle_zero   = cfg.se_settle == '0;
-  assign window_zero   = cfg.capture_window == '0;
   assign chain_length  = cfg.chain_length;
   assign settle_length = count_t'(cfg.se_settle);
   assign window_length = count_t'(cfg.capture_window);
@@ -160,12 +183,18 @@ module clb_sequencer
   logic   hold_count;
   logic   window_end;
   logic   stop_now;
+  logic   fault_now;
+  logic   stoppable;
   logic   timeout_now;
   logic   overrun_now;
   logic   done_now;
 
-  assign stop_now = cmd_stop && (phase != PHASE_IDLE) && (phase != PHASE_COMPARE) &&
-      (phase != PHASE_DRAIN);
+  // A domain fault ends the run like STOP, and in LBIST mode with a fail once the open
+  // handshakes have closed, so a late capture of that domain never meets another domain's
+  // pulses.
+  assign stoppable = (phase != PHASE_IDLE) && (phase != PHASE_COMPARE) && (phase != PHASE_DRAIN);
+  assign stop_now  = cmd_stop && stoppable;
+  assign fault_now = (done_fault != '0) && stoppable;
 
   always_comb begin
     phase_next = phase;
@@ -249,9 +278,12 @@ module clb_sequencer
     // an empty capture sequence ends its window in the cycle the pin is seen low
     if (load_end && settle_zero && window_zero) window_end = 1'b1;
 
-    if (stop_now) begin
+    if (stop_now || (fault_now && !lbist)) begin
       window_end = 1'b0;
       phase_next = open_any ? PHASE_DRAIN : PHASE_IDLE;
+    end else if (fault_now) begin
+      window_end = 1'b0;
+      phase_next = PHASE_DRAIN;
     end else if (window_end && ((pending_q != '0) || open_any)) begin
       phase_next = PHASE_DRAIN;
     end
@@ -285,7 +317,20 @@ module clb_sequencer
     endcase
   end
 
-  assign length_one = length_next == count_t'(1);
+  always_comb begin
+    case (phase_next)
+      PHASE_SHIFT: length_one = chain_one;
+      PHASE_LEAD_SETTLE, PHASE_SETTLE_LOW, PHASE_SETTLE_HIGH: length_one = settle_one;
+      PHASE_CAPTURE: length_one = window_one;
+      PHASE_WAIT, PHASE_INIT: length_one = init_one;
+      PHASE_SCAN: begin
+        if (!settle_zero) length_one = settle_one;
+        else if (!window_zero) length_one = window_one;
+        else length_one = init_one;
+      end
+      default: length_one = 1'b1;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,7 +354,7 @@ module clb_sequencer
       end
 
       if (phase == PHASE_IDLE) result_pending_q <= 1'b0;
-      else if (timeout_now) result_pending_q <= 1'b1;
+      else if (timeout_now || (fault_now && lbist && !stop_now)) result_pending_q <= 1'b1;
     end
   end
 
@@ -337,7 +382,8 @@ module clb_sequencer
   // Domains are requested one at a time in both orders, each handshake closing before the
   // next request, so SEQUENTIAL and ROTATE differ only in the set a window starts with.
   assign candidate = lowest_set(pending_q);
-  assign raise_allowed = (phase == PHASE_CAPTURE) && !last_q && !cmd_stop && !open_any;
+  assign raise_allowed = (phase == PHASE_CAPTURE) && !last_q && !cmd_stop && !open_any &&
+      (done_fault == '0);
   assign raise = candidate & ~capture_done & ~done_fault & fast_idle & {NUM_DOMAINS{raise_allowed}};
 
   always_comb begin
@@ -387,7 +433,8 @@ module clb_sequencer
       if (cmd_start) pattern_index_q <= '0;
       else if (window_end) pattern_index_q <= pattern_index_q + 1'b1;
 
-      if (cmd_start) run_cycles_q <= DATA_WIDTH'(1);
+      // the register file served START in the cycle before
+      if (cmd_start) run_cycles_q <= DATA_WIDTH'(2);
       else if (busy_q) run_cycles_q <= run_cycles_q + 1'b1;
 
       timeout_set_q <= timeout_now;
@@ -407,25 +454,35 @@ module clb_sequencer
   end
 
   // clock controller levels
+  // A faulted domain keeps TEST_ACTIVE clear until its handshake has closed, and a cleared
+  // TEST_MODE clears it at once rather than after the acknowledges fall.
+  logic acknowledged_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      test_active   <= 1'b0;
-      cut_test_mode <= 1'b0;
+      acknowledged_q <= 1'b0;
+      cut_test_mode  <= 1'b0;
     end else begin
-      test_active   <= &test_ack;
-      cut_test_mode <= cfg.test_mode;
+      acknowledged_q <= &(test_ack & ~done_fault);
+      cut_test_mode  <= cfg.test_mode;
     end
   end
 
+  assign test_active = acknowledged_q && cfg.test_mode;
+
   // scan enables
+  logic scan_phase;
+
   always_comb begin
     case (phase)
       PHASE_LOAD, PHASE_FILL, PHASE_LEAD_SETTLE, PHASE_SHIFT, PHASE_SETTLE_HIGH, PHASE_WAIT,
           PHASE_INIT, PHASE_SCAN:
-      cut_scan_en = 1'b1;
-      default: cut_scan_en = 1'b0;
+      scan_phase = 1'b1;
+      default: scan_phase = 1'b0;
     endcase
   end
+
+  assign cut_scan_en = scan_phase && test_active;
 
   assign shift_en = (phase == PHASE_SHIFT) || (phase == PHASE_SCAN);
 
@@ -473,6 +530,12 @@ module clb_sequencer
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_start |-> !busy_q);
 
+  config_settled_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_start |-> $stable(cfg));
+
+  config_static_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> $stable(cfg));
+
   init_covers_code :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_start && (cfg.mode == MODE_COMPRESSED) |->
@@ -497,6 +560,20 @@ module clb_sequencer
 
   busy_while_open :
   assert property (@(posedge clk) disable iff (!rst_n) open_any |-> busy_q);
+
+  scan_enable_in_test_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_scan_en |-> test_active);
+
+  no_request_on_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) done_fault != '0 |-> raise == '0);
+
+  fault_ends_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_now |=> (phase_q == PHASE_DRAIN) || (phase_q == PHASE_IDLE));
+
+  fault_without_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_now && lbist && !stop_now |=> result_pending_q);
 
   compacted_unload_length :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -552,7 +629,9 @@ module clb_sequencer
   logic            capture_start;
   logic            in_sequence;
   logic            after_sequence_q;
+  logic            ended;
 
+  assign ended = cmd_stop || timeout_now || (done_fault != '0);
   assign sequence_length = SEQUENCE_WIDTH'(cfg.se_settle) + SEQUENCE_WIDTH'(cfg.se_settle) +
       SEQUENCE_WIDTH'(cfg.capture_window);
   assign capture_start = !lbist && load_step_q && !scan_en_q && !dp_ctrl.code_shift;
@@ -564,10 +643,10 @@ module clb_sequencer
       sequence_left_q  <= '0;
       after_sequence_q <= 1'b0;
     end else begin
-      load_step_q      <= (dp_ctrl.code_shift || dp_ctrl.scan_out_valid) && !cmd_stop;
-      after_sequence_q <= in_sequence && !cmd_stop && !timeout_now;
+      load_step_q      <= (dp_ctrl.code_shift || dp_ctrl.scan_out_valid) && !ended;
+      after_sequence_q <= in_sequence && !ended;
 
-      if (cmd_stop || timeout_now) sequence_left_q <= '0;
+      if (ended) sequence_left_q <= '0;
       else if (capture_start && (sequence_length != '0)) sequence_left_q <= sequence_length - 1'b1;
       else if (sequence_left_q != '0) sequence_left_q <= sequence_left_q - 1'b1;
     end
