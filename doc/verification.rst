@@ -126,12 +126,17 @@ Running the tests
 -----------------
 
 ``dv/tests.list`` holds one run a line: the test name, the build (``large`` or
-``small``), the seed, and plusargs. ``make test`` runs every line. The seed is
-given both to the simulator and as ``+seed``. A Verilator run needs
+``small``), the seed, and plusargs. ``make test`` runs every line in both
+simulators, and ``make test ONLY=REGEX`` runs only the runs and checks whose
+names match, with the compiles they need. A run is named
+TEST/BUILD/SIMULATOR/SEED, for example ``lbist/small/verilator/20``. The seed
+goes to the simulator's own seed option. A Verilator run has
 ``+verilator+error+limit`` raised, so that an error is counted and the test
-still prints its result line. Most runs set
-``+clb_sync_random``, which makes every synchronizer add a random third cycle.
-The notes in ``tools/`` give the simulator commands.
+still prints its result line. Most runs set ``+clb_sync_random``, which makes
+every synchronizer add a random third cycle. The notes in ``tools/`` give the
+simulator commands. A run fails after 600 s and a compile after 1800 s
+(``TEST_TIMEOUT`` and ``COMPILE_TIMEOUT``), and the runner names every run that
+took more than a third of its time-out.
 
 LBIST runs take their setup from plusargs.
 
