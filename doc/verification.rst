@@ -130,9 +130,9 @@ Running the tests
 simulators, and ``make test ONLY=REGEX`` runs only the runs and checks whose
 names match, with the compiles they need. A run is named
 TEST/BUILD/SIMULATOR/SEED, for example ``lbist/small/verilator/20``. The seed
-goes to the simulator's own seed option. A Verilator run has
-``+verilator+error+limit`` raised, so that an error is counted and the test
-still prints its result line. Most runs set ``+clb_sync_random``, which makes
+goes to the simulator's own seed option. A Verilator run stops at its first
+error with a non-zero exit and no result line, so an assertion of the design
+fails the run in both simulators. Most runs set ``+clb_sync_random``, which makes
 every synchronizer add a random third cycle. The notes in ``tools/`` give the
 simulator commands. A run fails after 600 s and a compile after 1800 s
 (``TEST_TIMEOUT`` and ``COMPILE_TIMEOUT``), and the runner names every run that
