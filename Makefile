@@ -87,7 +87,7 @@ VERILATOR_COMPILE_TEMPLATE = mkdir -p $(VERILATOR_DIR) && verilator $(VERILATOR_
 	-Mdir $(VERILATOR_DIR)/{bench}_{build} +incdir+{filedir} -f {filelist} --top-module {top} -o Vtb \
 	$(addprefix $(CURDIR)/,$(MODEL_SOURCES))
 VERILATOR_RUN_TEMPLATE = $(VERILATOR_DIR)/{bench}_{build}/Vtb \
-	+verilator+seed+{seed} +verilator+error+limit+1000 {random_state} +test={test} {plusargs} \
+	+verilator+seed+{seed} {random_state} +test={test} {plusargs} \
 	+verilator+coverage+file+$(COVERAGE_DATA)/{id}.dat
 
 unit_list = $(firstword $(wildcard dv/unit/$(1)/*.f) dv/unit/$(1)/missing.f)
