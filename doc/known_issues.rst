@@ -63,6 +63,14 @@ Weaknesses
        selected.
      - The timing follows the design's reading of IEEE Std 1149.6 and has not
        been checked against the standard's text, which was not available.
+   * - Asserting ``trst_n`` clears several pin-control and update flops at
+       once.
+     - A pin can show 0 (``lane_tx_hiz`` 1) for the propagation delay of the
+       reset before it settles to its functional value.
+   * - The pin selects are free of glitches only because isolate and drive
+       never change at the same ``tck`` edge.
+     - Zero-delay simulation cannot show such a glitch, so the rule is checked
+       by an assertion in ``clb_tap`` rather than at the pins.
    * - The AC observe cells sample the test receiver outputs without a
        synchronizer.
      - The receivers must hold their outputs stable around the rising edge of
