@@ -39,9 +39,10 @@
   end
 
   always @(posedge bist_clk) pin_bist_rise = $time;
-  always @(core_out) pin_core_out_change = $time;
-  always @(core_oe) pin_core_oe_change = $time;
-  always @(pad_in) pin_pad_in_change = $time;
+  // Without the delay Verilator ran these once at time 0 and never again.
+  always @(core_out) #0 pin_core_out_change = $time;
+  always @(core_oe) #0 pin_core_oe_change = $time;
+  always @(pad_in) #0 pin_pad_in_change = $time;
 
   function automatic bit pin_instruction_edge(time at);
     return at == pin_fall_update_ir || at == pin_fall_reset;
