@@ -65,13 +65,13 @@ Weaknesses
    * - The unmasked-X half of ``x_sources`` runs only in the four-state
        simulator.
      - Verilator is two-state and cannot carry X.
-   * - The formal proofs of the access handshake with resets of both sides are
-       bounded at 100 steps.
-     - The unbounded runs did not finish in 15 minutes. The earlier fault's
-       counterexamples were 171 and 203 steps long, so beyond the bound the fix
-       is shown by simulation (``review_late_ack``,
-       ``review_tap_reset_access``) only. The proofs cover clock ratios up to
-       2 (3 for the clock controller).
+   * - The formal proofs of the access handshake are bounded, at 64 steps for
+       all seven properties and at 80 steps for four of them.
+     - abc pdr did not converge. A flush after a reset in mid-access and the
+       access that follows it need about 120 steps, so beyond the bounds they
+       are shown by simulation only (the random-stimulus bench and the
+       top-level reset tests). The proofs cover clock ratios up to 2 (3 for
+       the clock controller).
    * - Compressed-scan capture with live pins is not tested.
      - The tests load CLAMP so that ``core_in`` stays 0, which the model
        assumes.

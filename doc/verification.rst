@@ -454,9 +454,12 @@ made in the harness from the proof's global step clock (``multiclock on``).
 Each clock toggles on a free input in even steps and is forced to toggle after
 ``MAX_HALF_PERIOD`` even steps, so the clocks take any phase and any frequency
 ratio up to that bound. Every other free input changes only in odd steps, so
-no input moves in the step of a clock edge. Resets are free inputs that are
-asserted in the first step and can then start and end between any two clock
-edges, so pulses shorter than a clock period are included.
+no input moves in the step of a clock edge. The access harness relaxes this in
+its proof, where the clocks may toggle in every step: a flop there takes its
+data as it was before the step of its edge, and the shorter periods halve the
+depth that a flush needs. Resets are free inputs that are asserted in the
+first step and can then start and end between any two clock edges, so pulses
+shorter than a clock period are included.
 
 Register-access handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -493,8 +496,9 @@ about that access.
      - The engine never serves it once the responder has raised its flush
        acknowledge after a requester reset.
    * - ``payload_as_issued``
-     - The engine sees every bit of the payload that was taken, in the cycle
-       it serves the access.
+     - In the cycle it serves the access, the engine sees the payload that was
+       taken in every bit that a payload can vary in. The other bits are 0 in
+       every payload.
    * - ``completed_executed_once``
      - An access that ends without error, or with the engine's own error, was
        served exactly once.
@@ -592,8 +596,9 @@ Results
 
 The results below were measured with ``make formal`` on the current RTL.
 Every proof reads the harness with the design's own assertions left out,
-because ``SYNTHESIS`` is defined. A bounded depth counts proof steps, and in
-100 steps each clock of the access harness has at least 12 rising edges.
+because ``SYNTHESIS`` is defined. A bounded depth counts proof steps. In the
+access proof a clock may toggle in every step, and in 64 steps each clock of
+the access harness has at least 15 rising edges.
 
 .. list-table::
    :header-rows: 1
@@ -606,28 +611,40 @@ because ``SYNTHESIS`` is defined. A bounded depth counts proof steps, and in
      - Time
    * - ``access`` ``apb``
      - APB wiring, resets of both sides
-     - smtbmc yices
-     - bounded, 100 steps
-     - all six hold
-     - 65 s
+     - abc bmc3
+     - bounded, 64 steps
+     - all seven hold
+     - 4 s
    * - ``access`` ``tap``
      - TAP wiring, resets of both sides
-     - smtbmc yices
-     - bounded, 100 steps
-     - all six hold
-     - 79 s
+     - abc bmc3
+     - bounded, 64 steps
+     - all seven hold
+     - 5 s
    * - ``access`` ``apb_engine_reset``
      - APB wiring, engine resets only
-     - smtbmc yices
-     - bounded, 100 steps
-     - all six hold
-     - 83 s
+     - abc bmc3
+     - bounded, 64 steps
+     - all seven hold
+     - 3 s
    * - ``access`` ``tap_engine_reset``
      - TAP wiring, engine resets only
-     - smtbmc yices
-     - bounded, 100 steps
-     - all six hold
-     - 74 s
+     - abc bmc3
+     - bounded, 64 steps
+     - all seven hold
+     - 3 s
+   * - ``access`` ``apb_deep``
+     - APB wiring, resets of both sides, four properties
+     - abc bmc3
+     - bounded, 80 steps
+     - all four hold
+     - 20 s
+   * - ``access`` ``tap_deep``
+     - TAP wiring, resets of both sides, four properties
+     - abc bmc3
+     - bounded, 80 steps
+     - all four hold
+     - 38 s
    * - ``clock`` ``prove``
      - as described above
      - abc pdr
@@ -647,19 +664,27 @@ because ``SYNTHESIS`` is defined. A bounded depth counts proof steps, and in
      - all three reached, in 6, 10 and 13 steps
      - 2 s
 
-With abc pdr, the tasks with resets of both sides ran for more than 15 minutes
-without a result, so they are bounded like the engine-reset tasks. The bound is
-shallower than the fault that these tasks found before each responder was
-reset with its master. That fault broke ``completed_executed_once`` and
-``read_data_of_access`` with traces of 203 steps (APB) and 171 steps (TAP),
-and the RTL that had it still passes the 100-step bound. Beyond the bound, the
-fix is covered only by the random-stimulus bench and by the top-level tests of
-requester resets (``review_late_ack``, ``reset_alone``).
+The access proofs are bounded because abc pdr did not converge on the apb
+task: it passed frame 100 without a result in 9 minutes on the whole harness,
+in 14 minutes with the payload bits that never vary set to 0, and in 4 minutes
+on ``executed_at_most_once`` alone. With the fastest clocks the requester's
+flush after power-up closes at about step 50 and a tracked access can first
+complete at about step 73. The depth of 64 covers power-up, the flush, the take
+of a tracked access, its issue and a reset of either side that meets it while
+the request crosses. Beyond it, each further step of ``payload_as_issued``,
+``read_data_of_access`` and ``progress_bounded`` took minutes with both abc
+bmc3 and smtbmc yices, so the deep tasks leave these three out and take the
+other four (``executed_at_most_once``, ``never_executed_after_failure``,
+``never_executed_after_flush`` and ``completed_executed_once``) to 80
+steps, past the first served and completed access. A flush that follows a
+reset in mid-access, and the access after it, need about 120 steps and lie
+beyond both bounds. They are covered by the random-stimulus bench and by the
+top-level reset tests (``reset_write_cut``, ``reset_read_ack``,
+``reset_first_access``, ``engine_reset_pulse``, ``review_late_ack``,
+``review_tap_reset_access``).
 
 The proofs cover clock ratios up to 2 in either direction. The TAP at its
-nominal 50 MHz against a 400 MHz ``bist_clk`` lies outside that range. The
-unbounded proofs of the engine-reset tasks did not finish within five minutes,
-so they are bounded.
+nominal 50 MHz against a 400 MHz ``bist_clk`` lies outside that range.
 
 Design review tests
 -------------------

@@ -3,21 +3,28 @@ apb bounded
 tap bounded
 apb_engine_reset bounded
 tap_engine_reset bounded
+apb_deep deep
+tap_deep deep
 
 [options]
 bounded: mode bmc
-bounded: depth 120
+bounded: depth 64
+deep: mode bmc
+deep: depth 80
 multiclock on
 
 [engines]
-bounded: abc bmc3
+abc bmc3
 
 [script]
 apb: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_HELD=1 clb_pkg.sv clb_sync.sv clb_reset_sync.sv clb_access_requester.sv clb_access_responder.sv clb_formal_access.sv --top clb_formal_access
+apb_deep: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_HELD=1 clb_pkg.sv clb_sync.sv clb_reset_sync.sv clb_access_requester.sv clb_access_responder.sv clb_formal_access.sv --top clb_formal_access
 tap: read_slang -D FORMAL -D SYNTHESIS -G RAW_REQUESTER_RESET=1 clb_pkg.sv clb_sync.sv clb_reset_sync.sv clb_access_requester.sv clb_access_responder.sv clb_formal_access.sv --top clb_formal_access
+tap_deep: read_slang -D FORMAL -D SYNTHESIS -G RAW_REQUESTER_RESET=1 clb_pkg.sv clb_sync.sv clb_reset_sync.sv clb_access_requester.sv clb_access_responder.sv clb_formal_access.sv --top clb_formal_access
 apb_engine_reset: read_slang -D FORMAL -D SYNTHESIS -G REQUESTER_RESETS=0 -G PAYLOAD_HELD=1 clb_pkg.sv clb_sync.sv clb_reset_sync.sv clb_access_requester.sv clb_access_responder.sv clb_formal_access.sv --top clb_formal_access
 tap_engine_reset: read_slang -D FORMAL -D SYNTHESIS -G REQUESTER_RESETS=0 -G RAW_REQUESTER_RESET=1 clb_pkg.sv clb_sync.sv clb_reset_sync.sv clb_access_requester.sv clb_access_responder.sv clb_formal_access.sv --top clb_formal_access
 prep -top clb_formal_access
+deep: delete clb_formal_access/payload_as_issued clb_formal_access/read_data_of_access clb_formal_access/progress_bounded
 
 [files]
 rtl/clb_pkg.sv

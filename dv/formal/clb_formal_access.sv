@@ -27,11 +27,21 @@ module clb_formal_access
   localparam int unsigned HOLD_WIDTH = $clog2(MAX_HALF_PERIOD + 1);
   localparam int unsigned WAIT_WIDTH = $clog2(PROGRESS_LIMIT + 2);
   localparam int unsigned MARKER_BIT = DATA_WIDTH - 1;
+  localparam access_req_t VARYING_BITS = '{
+      write: 1'b1,
+      addr: WORD_ADDR_WIDTH'((1 << FREE_BITS) - 1),
+      wdata: DATA_WIDTH'((1 << FREE_BITS) - 1) | (DATA_WIDTH'(1) << MARKER_BIT),
+      wstrb: STRB_WIDTH'((1 << FREE_BITS) - 1)
+  };
 
-  // two-phase stepping
-  // Clocks toggle only in even steps and every other input changes only in
-  // odd steps, so no input moves in the step of a clock edge. Resets can
-  // still start and end between any two clock edges.
+  // input stepping
+  // Free inputs other than the clock ticks change only in odd steps. In the
+  // simulation the clocks toggle only in even steps, so no input moves in the
+  // step of a clock edge, where a flop and a concurrent assertion would see it
+  // differently. In the proof a flop takes its data as it was before the step
+  // of its edge, so the clocks may toggle in any step, which halves the depth
+  // that a handshake needs. Resets can still start and end between any two
+  // clock edges.
   logic        phase = 1'b0;
   logic        requester_rst_in_n;
   logic        bist_rst_in_n;
@@ -60,8 +70,8 @@ module clb_formal_access
 
   // clocks and resets
   // Both clocks toggle on free ticks and are forced to toggle after
-  // MAX_HALF_PERIOD even steps, so they run at any ratio up to that bound. Every
-  // reset is asserted in the first step.
+  // MAX_HALF_PERIOD clock steps, so they run at any ratio up to that bound.
+  // Every reset is asserted in the first step.
   logic                  first_step = 1'b1;
   logic                  requester_clk = 1'b0;
   logic                  bist_clk = 1'b0;
@@ -70,15 +80,27 @@ module clb_formal_access
   logic                  requester_toggle;
   logic                  engine_toggle;
 
-  assign requester_toggle = phase && (requester_tick || requester_hold == HOLD_WIDTH'(MAX_HALF_PERIOD - 1));
-  assign engine_toggle = phase && (engine_tick || engine_hold == HOLD_WIDTH'(MAX_HALF_PERIOD - 1));
+  logic                  clock_step;
+
+`ifdef FORMAL
+  assign clock_step = !first_step;
+`else
+  assign clock_step = phase;
+`endif
+
+  assign requester_toggle = clock_step &&
+      (requester_tick || requester_hold == HOLD_WIDTH'(MAX_HALF_PERIOD - 1));
+  assign engine_toggle = clock_step &&
+      (engine_tick || engine_hold == HOLD_WIDTH'(MAX_HALF_PERIOD - 1));
 
   always_ff @(posedge step_clk) begin
     first_step    <= 1'b0;
     requester_clk <= requester_clk ^ requester_toggle;
     bist_clk      <= bist_clk ^ engine_toggle;
-    if (phase) requester_hold <= requester_toggle ? '0 : requester_hold + 1'b1;
-    if (phase) engine_hold <= engine_toggle ? '0 : engine_hold + 1'b1;
+    if (clock_step) begin
+      requester_hold <= requester_toggle ? '0 : requester_hold + 1'b1;
+      engine_hold    <= engine_toggle ? '0 : engine_hold + 1'b1;
+    end
   end
 
   logic requester_rst_raw_n;
@@ -290,7 +312,9 @@ module clb_formal_access
   logic requester_reset_now;
   logic any_reset_now;
 
-  assign requester_reset_now = tracked_taken && (raw_reset || !requester_rst_n || soft_reset);
+  // A Test-Logic-Reset counts once it has reached the requester's reset,
+  // which needs a clock edge.
+  assign requester_reset_now = tracked_taken && (raw_reset || !requester_rst_n);
   assign any_reset_now = requester_reset_now || (tracked_taken && !bist_rst_n);
 
   always_ff @(posedge step_clk or posedge requester_reset_now) begin
@@ -319,7 +343,9 @@ module clb_formal_access
   logic       payload_matches;
 
   assign tracked_serve   = serve && valid_payload.wdata[MARKER_BIT];
-  assign payload_matches = valid_payload == tracked_payload;
+  // Every bit that a payload can vary in is compared. The others are 0 in
+  // every payload, and a mixture of two payloads shows in the varying ones.
+  assign payload_matches = (valid_payload & VARYING_BITS) == (tracked_payload & VARYING_BITS);
 
   always_ff @(posedge bist_clk) begin
     if (tracked_serve && executions != 2'd3) begin
