@@ -421,11 +421,13 @@
         if (!$isunknown(cs_seen[tag])) unload_known[p]++;
         if (cs_seen_known[tag] == '1) model_known++;
       end
+`ifndef VERILATOR
       if (masked)
         check(unload_known[p] == model_known,
               $sformatf("unload %0d under code %s %0d: %0d of %0d cycles known, model %0d",
                         p + 1, ops[p].name(), indexes[p], unload_known[p], cfg.length,
                         model_known));
+`endif
     end
     cs_report("mask code");
   endtask

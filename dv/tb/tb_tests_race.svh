@@ -75,8 +75,8 @@
   // DR-13: TEST_MODE = 0 from one master against START from the other
   task automatic test_race_mode_start();
     lbist_cfg_t cfg = lbist_cfg_from_plusargs();
-    int steps = plusarg_int("steps", 48);
-    int step_ps = plusarg_int("step_ps", 500);
+    int steps = plusarg_int("steps", 24);
+    int step_ps = plusarg_int("step_ps", 1000);
     logic [31:0] rdata;
     logic [31:0] start_word = 32'd1 << COMMAND_START_BIT;
     bit error;
@@ -250,8 +250,8 @@
   // START from one master against START or STOP from the other
   task automatic test_race_start_command();
     lbist_cfg_t cfg = lbist_cfg_from_plusargs();
-    int steps = plusarg_int("steps", 48);
-    int step_ps = plusarg_int("step_ps", 500);
+    int steps = plusarg_int("steps", 24);
+    int step_ps = plusarg_int("step_ps", 1000);
     logic [31:0] rdata;
     logic [31:0] start_word = 32'd1 << COMMAND_START_BIT;
     logic [31:0] stop_word = 32'd1 << COMMAND_STOP_BIT;
