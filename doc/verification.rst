@@ -787,10 +787,13 @@ Register-file races
 The tests in ``dv/tb/tb_tests_race.svh`` cover the races of DR-13 and of the
 registered START and STOP between the two masters. Each trial starts a TAP
 write and, a chosen time after the TAP enters Update-DR, an APB write, as in
-``masters_race``. A sweep of 48 trials moves the APB write by 0.5 ns steps from
-0 to 23.5 ns. Both orders of service occur in every sweep, and the outcome
-changes within an engine cycle or two of offset, so the trials near the change
-present both requests in one engine cycle or in neighbouring ones. Which
+``masters_race``. A sweep of 24 trials moves the APB write by 1 ns steps from
+0 to 23 ns (``+steps`` and ``+step_ps`` change this). Both orders of service
+occur in every sweep. With the TAP first to write, the outcome changes between
+two neighbouring offsets, less than an engine cycle apart, so the trials near
+the change present both requests in one engine cycle or in neighbouring ones.
+With the APB first, the synchronizers' random extra cycle mixes the two
+outcomes over the whole sweep. Which
 access was served first is found from the outcome, and the model then gets both
 accesses in that order and must agree with both responses. A rule of the
 specification that the design broke would make the two responses disagree with
@@ -831,10 +834,10 @@ every order, which the model reports.
        which is the run of a STOP served in the cycle after START
 
 The counts of each order and the lengths of the runs ended by STOP are
-printed. In the simulator with the seeds of ``dv/tests.list``, every sweep
-reached both orders, with 19 to 29 trials in each, and the runs ended by STOP
-had ``cut_scan_en`` high for 1 to 6 cycles, for one cycle in 5 to 14 trials of
-each sweep.
+printed. In the four-state simulator with the seeds of ``dv/tests.list`` and
+with seeds 220, 224 and 225, every sweep reached both orders, with 9 to 15
+trials in each, and the runs ended by STOP had ``cut_scan_en`` high for 1 to 7
+cycles, for one cycle in 1 to 7 trials of each sweep.
 
 Two more tests in ``dv/tb/tb_tests_fault.svh`` cover DR-14. Domains d and
 d + 1 capture in SEQUENTIAL mode with 4 and 2 pulses, and ``func_clk[d]`` stops
