@@ -30,6 +30,12 @@
 
   time race_apb_done;
 
+  // Verilator polls a wait on a task's local variable at every time step, so the racing APB
+  // write waits on this event instead.
+  event race_update_dr;
+
+  always @(tap_updates_dr) ->race_update_dr;
+
   // One write from each master. The APB transfer starts a chosen time after the TAP enters
   // Update-DR, so that over a sweep the two requests meet in one engine cycle and in
   // neighbouring cycles, in both orders.
@@ -43,8 +49,7 @@
     fork
       tap_access_raw(1'b1, tap_addr, tap_data, tap_rdata, tap_status);
       begin
-        int updates = tap_updates_dr;
-        wait (tap_updates_dr != updates);
+        @(race_update_dr);
         #(offset_ps);
         apb_transfer(1'b1, apb_addr * 4, apb_data, 4'hF, rdata, apb_error, cycles);
         race_apb_done = $time;
@@ -181,8 +186,7 @@
       fork
         tap_access_raw(1'b1, ADDR_CTRL, first, tap_rdata, tap_status);
         begin
-          int updates = tap_updates_dr;
-          wait (tap_updates_dr != updates);
+          @(race_update_dr);
           #60ns;
           for (int i = 0; i < 3; i++)
             apb_transfer(1'b1, apb_addr[i] * 4, apb_data[i], 4'hF, rdata, apb_error[i], cycles);
