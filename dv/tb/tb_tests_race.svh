@@ -30,8 +30,8 @@
 
   time race_apb_done;
 
-  // Verilator polls a wait on a task's local variable at every time step, so the racing APB
-  // write waits on this event instead.
+  // A wait on a task's local variable is polled at every time step in Verilator, so the
+  // racing APB write waits on this event instead.
   event race_update_dr;
 
   always @(tap_updates_dr) ->race_update_dr;
