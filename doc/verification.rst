@@ -867,6 +867,23 @@ watchdog.
 Every ``dom_clk`` pulse is checked throughout to come whole from one of its
 two clocks.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - The ten lines of ``race_*`` and ``capture_fault_*`` in ``dv/tests.list``
+       in the four-state simulator, and ``race_mode_start`` with seed 220 and
+       ``race_start_command`` with seeds 224 and 225
+     - All pass
+   * - The same ten lines in Verilator
+     - All pass, the longest being ``race_start_command`` in the large build
+       at 27 s
+   * - ``lbist`` (seeds 20, 21 and 22 with L = 1), ``cs_random`` (70),
+       ``cs_encode`` (76) and ``cs_mask_code`` (79) with the model of the ring
+       form and of the registered commands, in both simulators
+     - All pass
+
 On the register file before the rules of DR-13, ``race_mode_start`` failed in
 the small build: with TEST_MODE = 0 from the TAP and START from the APB, both
 writes were accepted at several offsets from 10 to 17 ns, and ``cut_scan_en``
