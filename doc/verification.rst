@@ -224,8 +224,11 @@ Tests
        first cycle after it, reset values, no result, and a new run
    * - ``engine_reset_pulse``
      - A one-cycle ``bist_rst_n`` pulse during an APB write and during a TAP
-       write with TCK running and with TCK stopped: error reported, register
-       at its reset value, next access succeeds (DR-4)
+       write with TCK running and with TCK stopped: error reported, or OK for
+       a TAP write that the engine acknowledged before the reset, register at
+       its reset value, next access succeeds (DR-4). With TCK stopped the pulse
+       falls before the next rising edge after the take, so the write may also
+       be served after the reset and stand
    * - ``apb_bist_clk_stopped``
      - APB read and write with ``bist_clk`` stopped end with PSLVERR within 256
        cycles, and the bus recovers when the clock restarts
@@ -460,15 +463,17 @@ Register-access handshake
 
 ``clb_formal_access`` contains one ``clb_access_requester`` and one
 ``clb_access_responder``, with the engine reset through ``clb_reset_sync`` as
-in ``clb_top``. The responder is reset by the engine reset and the requester's
-reset, combined and passed through a second ``clb_reset_sync`` as in
-``clb_csr``. The requester is wired either as the APB port has it (reset
-through ``clb_reset_sync``, payload held by the master until the access ends,
-time-out that abandons a pending access) or as the TAP has it (raw ``trst_n``
-joined by a registered Test-Logic-Reset flag, no time-out). A serving stub
-serves every valid request at once or one cycle late, as the arbiter does
-when the other master wins, and answers with the write data as read data and
-a free error bit. ``MAX_HALF_PERIOD`` is 2.
+in ``clb_top``. The responder is reset by the engine reset alone and is
+flushed by the requester, as in ``clb_csr``. The requester is wired either as
+the APB port has it (reset through ``clb_reset_sync``, payload held by the
+master until the access ends, time-out that abandons a pending access) or as
+the TAP has it (raw ``trst_n`` joined by a registered Test-Logic-Reset flag, no
+time-out). A serving stub serves every valid request at once or one cycle
+late, as the arbiter does when the other master wins, and answers with the
+write data as read data and a free error bit. ``MAX_HALF_PERIOD`` is 2. In the
+proof the requester's engine-reset flag is not reset in the first step and
+starts free. A set flag only adds a second flush after power-up, which would
+use most of the depth, and the free start value includes it.
 
 One access, chosen by a free input, is tracked. It alone carries a marker in
 the top data bit, so that every execution of it is seen. The properties are
@@ -484,9 +489,12 @@ about that access.
    * - ``never_executed_after_failure``
      - The engine never serves it after the requester has ended it with the
        error of an engine reset.
+   * - ``never_executed_after_flush``
+     - The engine never serves it once the responder has raised its flush
+       acknowledge after a requester reset.
    * - ``payload_as_issued``
-     - The engine sees the payload that was taken, or after a requester reset
-       the same payload as a read.
+     - The engine sees every bit of the payload that was taken, in the cycle
+       it serves the access.
    * - ``completed_executed_once``
      - An access that ends without error, or with the engine's own error, was
        served exactly once.
@@ -494,7 +502,8 @@ about that access.
      - An access that ends without error returns its own read data.
    * - ``progress_bounded``
      - With no reset of either side after the take, the access ends within
-       40 requester cycles.
+       64 requester cycles, which includes the wait for the flushes after
+       power-up.
 
 Clock controller
 ~~~~~~~~~~~~~~~~
@@ -699,11 +708,17 @@ signatures against the model.
        ``bist_clk`` at 2.5 ns and at 20 ns. Every read must end with PSLVERR or
        return the value. TAP reads are swept likewise, 0 to 140 ns after the
        edge that leaves Update-DR with TCK running and 0 to 60 ns with TCK
-       stopped, and must give status ERROR, or OK with the value (R2-5)
+       stopped, and must give status ERROR, or OK with the value. A pulse
+       before the next rising edge of TCK after the take, which with TCK
+       stopped is every pulse, may also leave the read to be served after the
+       reset, so OK with 0 is accepted there, and the status is captured after
+       the bound of the first access after ``bist_rst_n`` (R2-5)
    * - ``review_reset_tap_write``
      - The TAP sweep of ``review_reset_read`` for writes. The status must be
-       OK or ERROR, the register must read 0 after the reset, so the write was
-       not applied after it, and the next TAP access must succeed (DR-4)
+       OK or ERROR, and the register must read 0 after the reset, so the write
+       was not applied after it, except where the pulse came before the next
+       rising edge of TCK after the take and the write ended OK, where it must
+       read the written value. The next TAP access must succeed (DR-4)
    * - ``review_slow_tester``
      - With a 20 ns ``bist_clk``, the engine reset is released at ten phases
        and the first APB access follows in the next ``pclk`` cycle. A write
@@ -889,6 +904,171 @@ the small build: with TEST_MODE = 0 from the TAP and START from the APB, both
 writes were accepted at several offsets from 10 to 17 ns, and ``cut_scan_en``
 then went high with TEST_MODE clear. ``race_mode_sequence`` failed there too,
 with every CTRL write of the sequence accepted.
+
+Reset and clock-fault tests
+---------------------------
+
+The tests in ``dv/tb/tb_tests_resets.svh`` cover the cases of the review of
+the revised architecture (DR-11, DR-12, DR-14 and DR-15). They were written
+from the interface specification, the package constants and the ports of the
+top. The access tests write and check their own register values against the
+specification and do not pass their accesses to the model. The clock-fault
+tests check their runs against the model.
+
+Every listed run covers one whole sweep. ``+slices=N`` and ``+sweep=K`` can
+split a sweep over several runs, each of which then takes the points p with
+p mod N equal to K, so that it still spans the whole window. ``+bist_mhz`` sets
+``bist_clk`` to 400 or 50 MHz. The access tests run the functional clocks at 50 MHz, because they play
+no part there and at 1 GHz they take most of the simulation time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``reset_write_cut``
+     - SEED_LO holds a random value and a write of its complement (every bit
+       flips) is cut by the reset of its own master (``+source``). For
+       ``presetn`` the pulse starts 0 to two cycles past the measured write
+       latency after PSEL, in steps of 0.5 ns (1.25 ns at 50 MHz), and spans one
+       or two rising edges of ``pclk``. For ``trst`` a 3 ns pulse lands 0 to
+       4 TCK plus 6 ``bist_clk`` periods after the edge that enters Update-DR,
+       in 48 points. For ``tms`` five TMS-high clocks follow Update-DR. At
+       400 MHz ``bist_clk`` is held from before Update-DR and restarted at 40
+       points up to 3 TCK plus 6 ``bist_clk`` periods after it. At 50 MHz every
+       other point delays the first of the five clocks by 0 to 8 ``bist_clk``
+       periods instead, and the points between hold ``bist_clk`` and restart
+       it 0 to 4 periods after Update-DR. The same master then at once writes SEED_HI or, at every other
+       pair of points, writes START to a configured LBIST run. That access must
+       end without error, and after START, STATUS.BUSY must read 1. SEED_LO
+       must read the old or the new value whole, the new value if the cut write
+       completed, and SEED_HI must hold what was last written to it. A third
+       value is then written to SEED_LO and must still stand, with SEED_HI, a
+       few hundred ``pclk`` cycles later, so no write was applied twice or late
+       (DR-11)
+   * - ``reset_read_ack``
+     - SEED_HI holds a nonzero value. For the APB the read latency is measured,
+       and a ``bist_rst_n`` pulse of 1 ns or one ``bist_clk`` period starts
+       from six cycles before the shortest latency to one after the longest,
+       in 1 ns steps. The read must end with PSLVERR or return the value, and
+       the next read must end without error and return 0. For the TAP a pulse
+       of one ``bist_clk`` period lands at 48 points from the edge that leaves
+       Update-DR to 20 ns past 4 TCK plus 6 ``bist_clk`` periods after it. The
+       captured status must be ERROR, or OK with the value, and the next TAP
+       read must give OK with 0. A pulse that starts before the take, or before
+       the next rising edge of the master's clock after it, may also give a
+       read served after the reset, which returns 0 without error, as the
+       outcome table of the specification allows. The TAP then waits for the
+       bound of the first access after ``bist_rst_n`` before it captures
+       (DR-12)
+   * - ``reset_first_access``
+     - The first access after a reset is started as early as the host can.
+       For ``presetn`` and ``bist_rst_n`` PSEL rises in the first ``pclk``
+       cycle after the release, 8 times at random phases of ``bist_clk``,
+       alternating a write and a read. PREADY must come without error by cycle
+       21 after ``presetn`` and by cycle 31 after ``bist_rst_n``, the bounds of
+       the specification at 250 and 400 MHz. For Test-Logic-Reset by ``trst_n``
+       and by TMS the host loads REG_ACCESS and scans a write at once, and the
+       IR scan outlasts the flush, so the normal bound of 4 TCK and 6
+       ``bist_clk`` periods applies. For ``bist_rst_n`` the write waits in
+       Pause-DR across the reset and Update-DR follows in the next TCK cycle,
+       and the bound is 22 TCK and 14 ``bist_clk`` periods (24 Run-Test/Idle
+       cycles). The status is captured after 1, 2 and more Run-Test/Idle cycles
+       until it is OK, which is printed, and then twice at the bound, where it
+       must be OK (DR-15)
+   * - ``clock_fault_lbist``
+     - The faulted domain (``+fault_domain``, default 1) is the lowest enabled
+       domain and captures with 4 pulses, so its request rises as the window
+       opens. Its ``func_clk`` stops ``+stop_at`` ps into the second capture
+       window. The run must end with DONE, FAIL, CLOCK_ERROR and that
+       domain's DOMAIN_FAULT bit, with CAPTURE_TIMEOUT set only when the
+       window is shorter than the watchdog (``+long_window`` gives a window of
+       2000 cycles), and TEST_ACTIVE clear. START from the TAP is refused with
+       CONFIG_ERROR. START is then retried from the APB while the clock
+       resumes ``+resume`` ns into the retries, every refusal must agree with
+       the model, and the run that is accepted must match the model in every
+       capture window and in its signature (DR-14)
+   * - ``clock_fault_cs``
+     - The same fault in compressed scan, with a window of 2000 cycles and the
+       domains above the faulted one enabled. The mode must end as after STOP
+       (BUSY, DONE, PASS and FAIL clear, ``cut_scan_en`` low) with CLOCK_ERROR
+       and the DOMAIN_FAULT bit and without CAPTURE_TIMEOUT, and START must be
+       refused while the clock is stopped. The clock resumes ``+resume``
+       ``bist_clk`` cycles after it stopped, where a later domain would
+       capture once the watchdog had given up. No later domain may pulse from
+       its ``func_clk``, and the faulted domain must give exactly its 4 pulses
+       in all. TEST_ACTIVE must return, no domain may pulse for 50 ``pclk``
+       cycles, and a new compressed-scan run must match the model (DR-14)
+   * - ``clock_fault_mode``
+     - The LBIST fault above, then TEST_MODE cleared while the clock is still
+       stopped. TEST_ACTIVE must read 0 at once, a CTRL write must be refused
+       while the change is open, and the stuck mode change must be reported
+       1008 to 1088 ``bist_clk`` cycles after the write completed, so it was
+       not reported early by the capture watchdog. Neither watchdog may report
+       again in the next 1088 cycles. Test mode is then entered again, with the
+       clock resumed before (``+resume=before``) or after (``+resume=after``)
+       that write. From the STATUS read that shows TEST_ACTIVE until 150
+       ``pclk`` cycles later no domain may pulse from its ``func_clk``, and an
+       LBIST run must then match the model (DR-14)
+
+Every ``dom_clk`` edge in these tests is also checked by the monitor of DR-1,
+which fails an edge that matches neither or both of its clocks and a pulse
+that is shorter or longer than its source clock's.
+
+``capture_fault_lbist`` and ``capture_fault_cs`` in ``dv/tb/tb_tests_fault.svh``
+cover the same DR-14 faults with the stop counted in capture pulses and one
+other domain enabled.
+
+Reset and clock-fault results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 39 runs of these tests in ``dv/tests.list`` pass in the four-state
+simulator on the design with the flush handshake, the clock controller's two
+watchdogs and the run end on a domain fault. The sweeps of ``reset_write_cut``
+and ``reset_read_ack`` also passed whole in both builds with seeds 21 and 22,
+and the clock-fault tests with ``+stop_at`` from 0 to 8 ns and several
+``+resume`` values in both builds. RESULTS_VERILATOR
+
+A sweep only shows something if it reaches both outcomes, so the tests print
+how often each occurred. The figures below are from the runs of
+``dv/tests.list`` in the four-state simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Outcomes and measurements
+   * - ``reset_write_cut``, ``presetn``
+     - The new value stood in 61 of 80 and 77 of 104 points at 400 MHz and in
+       71 or 72 of 131 at 50 MHz, the old value in the rest
+   * - ``reset_write_cut``, ``trst``
+     - The new value stood in 40 or 41 of 48 points at each clock
+   * - ``reset_write_cut``, ``tms``
+     - The new value stood in 26 or 27 of 40 points at 400 MHz and in 38 or
+       39 of 40 at 50 MHz
+   * - ``reset_read_ack``
+     - 7 to 35 reads per run ended with an error and the rest returned the
+       value
+   * - ``reset_first_access``
+     - At 250 and 400 MHz with ``+clb_sync_random``, the first APB access took
+       15 to 18 ``pclk`` cycles after ``presetn`` (bound 21) and 21 to 26 after
+       ``bist_rst_n`` (bound 31). The first TAP write was complete after 2 or
+       3 Run-Test/Idle cycles after Test-Logic-Reset (bound 6) and after 13 to
+       16 after ``bist_rst_n`` (bound 24)
+   * - ``clock_fault_lbist``
+     - 1 to 27 STARTs were refused before the clock resumed and the fault was
+       released
+   * - ``clock_fault_mode``
+     - The stuck mode change was reported 1031 to 1037 ``bist_clk`` cycles
+       after its write completed
+
+On the design before these fixes (the clock controller with one watchdog and
+no run end on a domain fault), ``clock_fault_lbist``, ``clock_fault_cs`` and
+``clock_fault_mode`` failed: TEST_ACTIVE read 1 while the faulted domain's
+handshake was open, compressed scan stayed busy after the fault, and a window
+longer than the watchdog still set CAPTURE_TIMEOUT. The access tests passed
+on the design before the flush handshake as well, so they have not been shown
+to find the faults of DR-11 and DR-12 in a design that has them.
 
 Compressed-scan tests
 ---------------------

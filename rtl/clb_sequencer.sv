@@ -74,17 +74,40 @@ module clb_sequencer
   end
 
   // configuration terms
+  // The compares are registered, which keeps them out of the next-phase logic. The
+  // configuration cannot change from the cycle in which the register file serves START, one
+  // cycle before the sequencer takes it, until the run ends.
   logic   lbist;
   logic   settle_zero;
   logic   window_zero;
+  logic   chain_one;
+  logic   settle_one;
+  logic   window_one;
+  logic   init_one;
   count_t chain_length;
   count_t settle_length;
   count_t window_length;
   count_t init_length;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_zero <= 1'b1;
+      window_zero <= 1'b1;
+      chain_one   <= 1'b0;
+      settle_one  <= 1'b0;
+      window_one  <= 1'b0;
+      init_one    <= 1'b0;
+    end else begin
+      settle_zero <= cfg.se_settle == '0;
+      window_zero <= cfg.capture_window == '0;
+      chain_one   <= cfg.chain_length == CHAIN_LENGTH_WIDTH'(1);
+      settle_one  <= cfg.se_settle == SE_SETTLE_WIDTH'(1);
+      window_one  <= cfg.capture_window == CAPTURE_WINDOW_WIDTH'(1);
+      init_one    <= cfg.init_cycles == INIT_CYCLES_WIDTH'(1);
+    end
+  end
+
   assign lbist         = cfg.mode == MODE_LBIST;
-  assign settle_zero   = cfg.se_settle == '0;
-  assign window_zero   = cfg.capture_window == '0;
   assign chain_length  = cfg.chain_length;
   assign settle_length = count_t'(cfg.se_settle);
   assign window_length = count_t'(cfg.capture_window);
@@ -124,6 +147,17 @@ module clb_sequencer
   assign open     = request_q | (seen_q & capture_done & ~done_fault);
   assign open_any = |open;
 
+  // one-hot copies of the datapath phases, set with phase_q
+  logic   shift_phase_q;
+  logic   scan_phase_q;
+  logic   init_phase_q;
+  logic   wait_phase_q;
+
+  // the same phases combined with the pin, registered with it
+  logic   scanning_q;
+  logic   init_first_q;
+  logic   load_end_q;
+
   // effective phase
   // The registered pin decides the cycle it is seen in: a low pin during a scan load is
   // already the first capture cycle, and a high pin while waiting is already init cycle 0.
@@ -134,8 +168,8 @@ module clb_sequencer
 
   assign capture_entry = !settle_zero ? PHASE_SETTLE_LOW :
       !window_zero ? PHASE_CAPTURE : PHASE_WAIT;
-  assign init_first = (phase_q == PHASE_WAIT) && scan_en_q;
-  assign load_end = (phase_q == PHASE_SCAN) && !scan_en_q;
+  assign init_first = init_first_q;
+  assign load_end = load_end_q;
 
   always_comb begin
     phase = phase_q;
@@ -294,7 +328,20 @@ module clb_sequencer
     endcase
   end
 
-  assign length_one = length_next == count_t'(1);
+  always_comb begin
+    case (phase_next)
+      PHASE_SHIFT: length_one = chain_one;
+      PHASE_LEAD_SETTLE, PHASE_SETTLE_LOW, PHASE_SETTLE_HIGH: length_one = settle_one;
+      PHASE_CAPTURE: length_one = window_one;
+      PHASE_WAIT, PHASE_INIT: length_one = init_one;
+      PHASE_SCAN: begin
+        if (!settle_zero) length_one = settle_one;
+        else if (!window_zero) length_one = window_one;
+        else length_one = init_one;
+      end
+      default: length_one = 1'b1;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,31 +495,54 @@ module clb_sequencer
 
   assign cut_scan_en = scan_phase && test_active;
 
-  assign shift_en = (phase == PHASE_SHIFT) || (phase == PHASE_SCAN);
-
-  // datapath strobes
+  // datapath phases
+  // The phases that strobe the 64-bit datapath registers are also held one-hot in flops, so
+  // that no phase decode sits in front of those enables.
+  logic scanning;
   logic init_rest;
 
-  assign init_rest = (phase == PHASE_INIT) && !init_first;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_phase_q <= 1'b0;
+      scan_phase_q  <= 1'b0;
+      init_phase_q  <= 1'b0;
+      wait_phase_q  <= 1'b0;
+      scanning_q    <= 1'b0;
+      init_first_q  <= 1'b0;
+      load_end_q    <= 1'b0;
+    end else begin
+      shift_phase_q <= phase_next == PHASE_SHIFT;
+      scan_phase_q  <= phase_next == PHASE_SCAN;
+      init_phase_q  <= phase_next == PHASE_INIT;
+      wait_phase_q  <= phase_next == PHASE_WAIT;
+      scanning_q    <= (phase_next == PHASE_SCAN) && scan_en;
+      init_first_q  <= (phase_next == PHASE_WAIT) && scan_en;
+      load_end_q    <= (phase_next == PHASE_SCAN) && !scan_en;
+    end
+  end
+
+  assign scanning  = scanning_q;
+  assign init_rest = init_phase_q;
+  assign shift_en  = shift_phase_q || scanning;
 
   always_comb begin
     dp_ctrl                = '0;
     dp_ctrl.ring_load      = phase == PHASE_LOAD;
     dp_ctrl.ring_clear     = init_first;
     dp_ctrl.ring_advance   = shift_en || init_rest;
-    dp_ctrl.ring_inject    = (phase == PHASE_INIT) || (phase == PHASE_SCAN);
+    dp_ctrl.ring_inject    = init_first || init_phase_q || scanning;
     dp_ctrl.hold_clear     = init_first;
     dp_ctrl.hold_fill      = (phase == PHASE_FILL) || init_rest;
     dp_ctrl.hold_update    = shift_en;
     dp_ctrl.toggle_load    = (phase == PHASE_LOAD) || init_first;
     dp_ctrl.toggle_advance = shift_en;
-    dp_ctrl.code_shift     = phase == PHASE_INIT;
+    dp_ctrl.code_shift     = init_first || init_phase_q;
     dp_ctrl.code_commit    = load_end;
     dp_ctrl.code_mask_all  = started_q && !lbist;
     dp_ctrl.code_none      = phase == PHASE_LOAD;
     dp_ctrl.misr_clear     = phase == PHASE_LOAD;
-    dp_ctrl.compact_valid  = (phase == PHASE_SHIFT) && !first_q;
-    dp_ctrl.scan_out_valid = phase == PHASE_SCAN;
+    dp_ctrl.compact_valid  = shift_phase_q && !first_q;
+    dp_ctrl.scan_out_valid = scanning;
   end
 
 `ifndef SYNTHESIS
@@ -493,6 +563,22 @@ module clb_sequencer
 
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_start |-> !busy_q);
+
+  config_settled_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_start |-> $stable(cfg));
+
+  phase_flags_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_phase_q == (phase_q == PHASE_SHIFT) && scan_phase_q == (phase_q == PHASE_SCAN) &&
+      init_phase_q == (phase_q == PHASE_INIT) && wait_phase_q == (phase_q == PHASE_WAIT));
+
+  pin_phases_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scanning_q == (scan_phase_q && scan_en_q) && init_first_q == (wait_phase_q && scan_en_q) &&
+      load_end_q == (scan_phase_q && !scan_en_q));
+
+  config_static_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> $stable(cfg));
 
   init_covers_code :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,5 +1,18 @@
   // tests of the second design review
 
+  // +part=N runs one part of a test's sweep, so that each listed run stays short, and without
+  // it every part runs
+  function automatic bit review_part(int part);
+    int selected = plusarg_int("part", -1);
+    return selected < 0 || selected == part;
+  endfunction
+
+  // The access tests slow the functional clocks, which play no part in them and at 1 GHz take
+  // most of the simulation time.
+  function automatic void review_slow_func_clocks();
+    for (int d = 0; d < NUM_DOMAINS; d++) set_func_period(d, 20_000 + 40 * d);
+  endfunction
+
   // live pins during lbist
   bit review_core_in_check = 1'b0;
   bit review_noise_on = 1'b0;
@@ -236,6 +249,7 @@
     logic [31:0] value_b;
     bit completed;
     foreach (halves[h]) begin
+      if (!review_part(1 + h)) continue;
       bist_half = halves[h];
       wait_bist_cycles(4);
       for (int offset = 0; offset < 28; offset++) begin
@@ -281,7 +295,8 @@
   endtask
 
   task automatic test_review_late_ack();
-    review_late_ack_timeout();
+    review_slow_func_clocks();
+    if (review_part(0)) review_late_ack_timeout();
     review_late_ack_presetn();
   endtask
 
@@ -355,6 +370,7 @@
     int cycles;
     int counts[4];
     bit pulsed;
+    bit window;
     string direction = "read";
     string clock;
     if (write) direction = "write";
@@ -363,6 +379,7 @@
     for (int stopped = 0; stopped < 2; stopped++) begin
       int last = stopped ? 60000 : 140000;
       int step = stopped ? 4000 : 8000;
+      if (write && !review_part(stopped)) continue;
       clock = "running";
       if (stopped != 0) clock = "stopped";
       foreach (counts[i]) counts[i] = 0;
@@ -383,7 +400,7 @@
               wait (pulsed);
               #2us;
             end
-            tap_idle(tap_access_idle() + 8);
+            tap_idle(first_access_bound_tap("bist"));
           end
           begin
             int updates = tap_updates_dr;
@@ -399,16 +416,21 @@
         status = data_out[33:32];
         rdata = data_out[31:0];
         counts[status]++;
+        // A pulse before the next rising edge of tck after the take may leave the access to be
+        // served after the reset.
+        window = stopped || at < 2 * tck_half;
         if (write)
           check(status == ACCESS_OK || status == ACCESS_ERROR,
                 $sformatf("%s: status %0d", label, status));
         else
-          check(status == ACCESS_ERROR || (status == ACCESS_OK && rdata === value),
+          check(status == ACCESS_ERROR || (status == ACCESS_OK && (rdata === value ||
+                (window && rdata === 32'd0))),
                 $sformatf("%s: status %0d data %08h, expected %08h", label, status, rdata,
                           value));
 
-        // nothing applied after the reset, and the next accesses succeed
-        review_expect_value(ADDR_SEED_HI, 32'd0, label);
+        // applied after the reset only from the window, and the next accesses succeed
+        review_expect_value(ADDR_SEED_HI, write && window && status == ACCESS_OK ? value : 32'd0,
+                            label);
         tap_access_raw(1'b0, ADDR_ID_CHAINS, 32'd0, rdata, status);
         check(status == ACCESS_OK && rdata === id_chains_value(),
               $sformatf("%s: next tap read status %0d data %08h", label, status, rdata));
@@ -420,11 +442,13 @@
   endtask
 
   task automatic test_review_reset_read();
-    review_reset_read_apb();
-    review_reset_tap(1'b0);
+    review_slow_func_clocks();
+    if (review_part(0)) review_reset_read_apb();
+    if (review_part(1)) review_reset_tap(1'b0);
   endtask
 
   task automatic test_review_reset_tap_write();
+    review_slow_func_clocks();
     review_reset_tap(1'b1);
   endtask
 
@@ -559,6 +583,7 @@
     logic [31:0] rdata;
     logic [63:0] captured[5];
     bit error;
+    review_slow_func_clocks();
     foreach (halves[h]) begin
       int last = 12 * tck_half + 20 * halves[h];
       int step = ((last / 14 + 9) / 10) * 10;
@@ -570,6 +595,7 @@
       end
       for (int kind = 0; kind < 3; kind++) begin
         int points = kind == 1 ? 14 : kind == 2 ? 10 : 6;
+        if (!review_part(h)) continue;
         for (int p = 0; p < points; p++) begin
           int at = p * step + 10 * ($urandom % (step / 10));
           int low_extra = 10 * ($urandom % (2 * tck_half / 10));
