@@ -85,6 +85,16 @@ Weaknesses
        is shown by simulation (``review_late_ack``,
        ``review_tap_reset_access``) only. The proofs cover clock ratios up to
        2 (3 for the clock controller).
+   * - The sweeps of ``reset_write_cut`` and ``reset_read_ack`` passed on the
+       design before the flush handshake as well.
+     - They have not been shown to find the faults of DR-11 and DR-12 in a
+       design that has them. No mutant of the holding flops or of the response
+       register has been run against them.
+   * - ``reset_first_access`` reaches the bound of the first TAP access after
+       Test-Logic-Reset only through the normal bound.
+     - The host needs an IR scan of about 60 TCK cycles after Test-Logic-Reset
+       before the first REG_ACCESS Update-DR, which outlasts the flush, so the
+       stated limit of 10 TCK and 8 ``bist_clk`` periods is not approached.
    * - The first APB access after an engine reset with a 20 ns tester
        ``bist_clk`` took 43 to 56 ``pclk`` cycles.
      - The specification says "about 20" for 400 MHz ``bist_clk`` and gives
