@@ -762,6 +762,16 @@ with the seeds of ``dv/tests.list``, on the design before and after that
 change, and also with seeds 501 and 512 after it. Verilator ran it in the small
 build with seeds 108 and 501 after that change, and it passed.
 
+The access tests of this section (``review_late_ack``, ``review_reset_read``,
+``review_reset_tap_write`` and ``review_tap_reset_access``) run the functional
+clocks at 50 MHz, which play no part in them. With ``+part=N`` these tests and
+``reset_alone`` run one part of their sweep (a ``bist_clk`` period, the APB or
+the TAP half, or one reset of ``reset_alone``). On the design with the flush
+handshake every listed run of this section, ``reset_alone``,
+``engine_reset_pulse``, ``slow_tester`` and ``apb_bist_clk_stopped`` passes in
+both simulators and both builds, and each Verilator run takes at most 12 s of
+wall time, except ``reset_alone`` with 32 s in the large build.
+
 A sweep only shows something if it reaches both outcomes, so the tests print
 how often each occurred.
 
@@ -1001,7 +1011,9 @@ simulator on the design with the flush handshake, the clock controller's two
 watchdogs and the run end on a domain fault. The sweeps of ``reset_write_cut``
 and ``reset_read_ack`` also passed whole in both builds with seeds 21 and 22,
 and the clock-fault tests with ``+stop_at`` from 0 to 8 ns and several
-``+resume`` values in both builds. RESULTS_VERILATOR
+``+resume`` values in both builds, and every listed run with its seed moved by
+1000 and by 2000. In Verilator the 39 runs pass in their builds, each in 8 s of
+wall time or less on the shared machine.
 
 A sweep only shows something if it reaches both outcomes, so the tests print
 how often each occurred. The figures below are from the runs of
