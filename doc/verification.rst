@@ -765,8 +765,11 @@ build with seeds 108 and 501 after that change, and it passed.
 The access tests of this section (``review_late_ack``, ``review_reset_read``,
 ``review_reset_tap_write`` and ``review_tap_reset_access``) run the functional
 clocks at 50 MHz, which play no part in them. With ``+part=N`` these tests and
-``reset_alone`` run one part of their sweep (a ``bist_clk`` period, the APB or
-the TAP half, or one reset of ``reset_alone``). On the design with the flush
+``reset_alone`` run one part: the timeout part (0) or one ``bist_clk`` period of
+the ``presetn`` part (1 to 5) of ``review_late_ack``, the APB (0) or TAP (1)
+part of ``review_reset_read``, TCK running (0) or stopped (1) in
+``review_reset_tap_write``, one ``bist_clk`` period (0 to 2) of
+``review_tap_reset_access``, and one reset (0 to 2) of ``reset_alone``. On the design with the flush
 handshake every listed run of this section, ``reset_alone``,
 ``engine_reset_pulse``, ``slow_tester`` and ``apb_bist_clk_stopped`` passes in
 both simulators and both builds, and each Verilator run takes at most 12 s of
