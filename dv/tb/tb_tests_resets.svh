@@ -106,6 +106,7 @@
     int counts[2] = '{0, 0};
     logic [31:0] rdata;
     bit error;
+    bit seen;
     int cycles;
     access_test_clocks();
     if (source != "presetn" && source != "trst" && source != "tms") begin
@@ -115,8 +116,8 @@
 
     // test mode and a run that only shifts, for the START that follows some cuts
     review_write_ok(ADDR_CTRL, 32'd1 << CTRL_TEST_MODE_BIT, "setup");
-    wait_status(STATUS_TEST_ACTIVE_BIT, 1'b1, 100, error);
-    check(error, "TEST_ACTIVE not set");
+    wait_status(STATUS_TEST_ACTIVE_BIT, 1'b1, 100, seen);
+    check(seen, "TEST_ACTIVE not set");
     review_write_ok(ADDR_CHAIN_CFG, 32'd16 | (32'd2 << CHAIN_CFG_SE_SETTLE_LSB), "setup");
     review_write_ok(ADDR_PATTERN_COUNT, 32'd1000, "setup");
     review_write_ok(ADDR_CAPTURE_CFG, 32'd8, "setup");
