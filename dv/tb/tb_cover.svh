@@ -44,7 +44,6 @@
     for (int b = 0; b < 4; b++) if (strb[b]) cover_regs[word_addr][8*b+:8] = wdata[8*b+:8];
   endfunction
 
-  always @(negedge bist_rst_n) foreach (cover_regs[a]) cover_regs[a] = '0;
 
   function automatic bit cover_read_only(int word_addr);
     return word_addr inside {ADDR_ID, ADDR_ID_CHAINS, ADDR_SIGNATURE_LO, ADDR_SIGNATURE_HI,
@@ -100,6 +99,9 @@
     automatic cover_phase_t phase_now = PHASE_IDLE;
     automatic bit shifted = cover_shift_time == last_bist_rise;
     if (bist_rst_n !== 1'b1 || !edge_test_mode) begin
+      // the engine reset is sampled here, before this block ends the run in the same time step
+      if (bist_rst_n !== 1'b1 && cover_run_active && reset_done)
+        cover_sample_event(EVENT_ENGINE_RESET);
       cover_run_active = 1'b0;
     end else if (edge_scan_enable) begin
       if (!cover_run_active) begin
@@ -170,7 +172,6 @@
   // stop and resets
   always @(negedge trst_n) if (reset_done) cover_sample_event(EVENT_TRST);
   always @(negedge presetn) if (reset_done) cover_sample_event(EVENT_PRESET);
-  always @(negedge bist_rst_n) if (reset_done) cover_sample_event(EVENT_ENGINE_RESET);
 
   // apb transfers at the ports
   time apb_start_time = 0;
@@ -245,7 +246,12 @@
     cover_ir = IR_IDCODE;
   end
 
-  always @(negedge bist_rst_n) tap_engine_reset_seen = 1'b1;
+  // Verilator ran a block of constant assignments only at time 0, so this one waits a delta first
+  always @(negedge bist_rst_n) begin
+    #0;
+    tap_engine_reset_seen = 1'b1;
+    foreach (cover_regs[a]) cover_regs[a] = '0;
+  end
 
   always @(posedge tck) begin
     if (trst_n === 1'b1) begin
