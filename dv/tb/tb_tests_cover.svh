@@ -158,13 +158,16 @@
         if (event_kind == EVENT_TAP_RESET) tap_walk(TAP_SELECT_IR, 1'b0);
         cover_setup(compressed, init_cycles, length, settle, window, label);
         cover_raw_write(ADDR_COMMAND, 32'd1 << COMMAND_START_BIT, label);
+        // in the load phase of compressed scan the tester starts only after the event
         if (compressed) begin
           scan_out_record = 1'b1;
           cover_tester_on = 1'b1;
           wait_bist_cycles(settle + 4);
-          fork
-            cover_tester(init_cycles, length, 2 * settle + window + 2);
-          join_none
+          if (phases[p] != PHASE_LOAD) begin
+            fork
+              cover_tester(init_cycles, length, 2 * settle + window + 2);
+            join_none
+          end
         end
 
         // the event once the phase is seen
@@ -198,6 +201,12 @@
             bist_rst_n = 1'b1;
           end
         endcase
+
+        if (compressed && phases[p] == PHASE_LOAD) begin
+          fork
+            cover_tester(init_cycles, length, 2 * settle + window + 2);
+          join_none
+        end
 
         // the run goes on after a reset of a master, and ends after STOP or an engine reset
         if (run_goes_on) begin
