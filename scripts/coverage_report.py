@@ -45,6 +45,14 @@ def read_exclusions(path, root):
     return exclusions, problems
 
 
+def matching_exclusion(exclusions, name, line):
+    for exclusion in exclusions:
+        file, first, last = exclusion
+        if name == file and first <= line <= last:
+            return exclusion
+    return None
+
+
 def expected_data(results_path, data_dir, simulator):
     # every run of the simulator writes its data under the run's name, with
     # slashes turned into underscores
