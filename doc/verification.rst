@@ -476,6 +476,47 @@ These cover points cannot be collected, for the reasons given:
      - The order is not visible at the ports. ``masters_race`` prints how often
        each order was found from the outcome
 
+Simulators and run time
+-----------------------
+
+Every line of ``dv/tests.list`` and ``dv/tests_bsr.list`` runs in both
+simulators, with the same seed and plusargs, so no sweep is split between
+them. The four-state simulator also checks what only it can see: the unmasked
+X sources of ``x_sources`` and the X sources under the mask code in
+``cs_mask_code``, which are compiled out in Verilator. Verilator runs measure
+line, branch and cover point coverage, and its first error ends the run.
+
+Most of the time of the Verilator runs went into the testbench's own
+scheduling. Each master's access task was inlined at every call site with a
+wait on a local counter, which gave about 1,300 distinct triggers that
+Verilator evaluated at every time step. One wait on the request flag of each
+master leaves 34 triggers, and ``reg_write_read`` in the small build went from
+150 s to 8 s of processor time. A new wait or event control inside a task
+that is called from many places must not name a local of that task.
+
+The runs below were made with ``make test ONLY=...`` at ``NPROC=2`` (two
+runs at a time) on the shared machine, with a load average of 20 to 30 on its
+8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Result
+   * - Every run in the four-state simulator (139 runs, one at a time)
+     - 564 s in all, none longer than 16 s
+   * - Every run in Verilator, with the unit benches (151 runs)
+     - 1573 s in all, the longest 125 s (unit sequencer bench) and 120 s
+       (``review_tap_reset_access``, large build, which reached the 600 s
+       time-out before)
+   * - Verilator compiles of ``tb`` (small, large) and ``tb_bsr`` (small,
+       large), two jobs each
+     - 729 s, 765 s, 187 s and 250 s
+
+Every run takes less than a third of its 600 s time-out. A compile has its own
+time-out of 1800 s, because the compile of ``tb`` took 729 s on the loaded
+machine. ``make ci-full`` was not run as a whole on the shared machine.
+
 Random start state
 ------------------
 
