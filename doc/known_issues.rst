@@ -94,13 +94,6 @@ Weaknesses
        assumes.
    * - The mutant m08 is waived as equivalent without a proof.
      - It was judged equivalent by reading the RTL.
-   * - The test plan's cover points are not collected as covergroups.
-     - They are reached by listed runs, which ``doc/verification.rst`` names,
-       but ``make coverage`` counts only line and branch coverage.
-   * - Coverage exclusions are given by line number.
-     - An edit that moves the excluded lines makes ``make coverage`` fail on a
-       stale exclusion, but one that lands on other code is not caught.
-   * - The top-level testbench's monitors fail at time 0 when the design starts
-       from a random state.
-     - They sample before the asynchronous reset has acted, so the top-level
-       test list has no random-start runs. The boundary-scan list has three.
+   * - ``make ci-full`` has not been timed as a whole.
+     - It was not run on the shared machine. Its test runs and compiles were
+       timed in parts, as ``doc/verification.rst`` gives.
