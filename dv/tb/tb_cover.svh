@@ -246,7 +246,7 @@
     cover_ir = IR_IDCODE;
   end
 
-  // Verilator ran a block of constant assignments only at time 0, so this one waits a delta first
+  // without the delta wait Verilator ran this block of constant assignments only at time 0
   always @(negedge bist_rst_n) begin
     #0;
     tap_engine_reset_seen = 1'b1;
