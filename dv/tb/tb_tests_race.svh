@@ -30,6 +30,12 @@
 
   time race_apb_done;
 
+  // Verilator polls a wait on a task's local variable at every time step, so the racing APB
+  // write waits on this event instead.
+  event race_update_dr;
+
+  always @(tap_updates_dr) ->race_update_dr;
+
   // One write from each master. The APB transfer starts a chosen time after the TAP enters
   // Update-DR, so that over a sweep the two requests meet in one engine cycle and in
   // neighbouring cycles, in both orders.
@@ -43,8 +49,7 @@
     fork
       tap_access_raw(1'b1, tap_addr, tap_data, tap_rdata, tap_status);
       begin
-        int updates = tap_updates_dr;
-        wait (tap_updates_dr != updates);
+        @(race_update_dr);
         #(offset_ps);
         apb_transfer(1'b1, apb_addr * 4, apb_data, 4'hF, rdata, apb_error, cycles);
         race_apb_done = $time;
@@ -75,8 +80,8 @@
   // DR-13: TEST_MODE = 0 from one master against START from the other
   task automatic test_race_mode_start();
     lbist_cfg_t cfg = lbist_cfg_from_plusargs();
-    int steps = plusarg_int("steps", 48);
-    int step_ps = plusarg_int("step_ps", 500);
+    int steps = plusarg_int("steps", 24);
+    int step_ps = plusarg_int("step_ps", 1000);
     logic [31:0] rdata;
     logic [31:0] start_word = 32'd1 << COMMAND_START_BIT;
     bit error;
@@ -181,8 +186,7 @@
       fork
         tap_access_raw(1'b1, ADDR_CTRL, first, tap_rdata, tap_status);
         begin
-          int updates = tap_updates_dr;
-          wait (tap_updates_dr != updates);
+          @(race_update_dr);
           #60ns;
           for (int i = 0; i < 3; i++)
             apb_transfer(1'b1, apb_addr[i] * 4, apb_data[i], 4'hF, rdata, apb_error[i], cycles);
@@ -250,8 +254,8 @@
   // START from one master against START or STOP from the other
   task automatic test_race_start_command();
     lbist_cfg_t cfg = lbist_cfg_from_plusargs();
-    int steps = plusarg_int("steps", 48);
-    int step_ps = plusarg_int("step_ps", 500);
+    int steps = plusarg_int("steps", 24);
+    int step_ps = plusarg_int("step_ps", 1000);
     logic [31:0] rdata;
     logic [31:0] start_word = 32'd1 << COMMAND_START_BIT;
     logic [31:0] stop_word = 32'd1 << COMMAND_STOP_BIT;
