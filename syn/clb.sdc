@@ -13,15 +13,17 @@ set num_domains [llength [get_ports {func_clk[*]}]]
 set func_clocks {}
 set dom_bist_clocks {}
 
+# dom_clk clocks at the or cell behind the two clock gates
 # each dom_clk carries either its func_clk or bist_clk, never both at once
 for {set domain 0} {$domain < $num_domains} {incr domain} {
   set func_port [get_ports "func_clk\[$domain\]"]
   set dom_port [get_ports "dom_clk\[$domain\]"]
+  set or_output [get_pins -of_objects [get_nets "dom_clk\[$domain\]"] -filter "direction == output"]
   create_clock -name func_clk_$domain -period $func_period $func_port
   create_generated_clock -name dom_func_$domain -source $func_port \
-    -master_clock func_clk_$domain -divide_by 1 -add $dom_port
+    -master_clock func_clk_$domain -divide_by 1 -add $or_output
   create_generated_clock -name dom_bist_$domain -source [get_ports bist_clk] \
-    -master_clock bist_clk -divide_by 1 -add $dom_port
+    -master_clock bist_clk -divide_by 1 -add $or_output
   set_clock_groups -physically_exclusive -group dom_func_$domain -group dom_bist_$domain
   lappend func_clocks -group [list func_clk_$domain dom_func_$domain]
   lappend dom_bist_clocks dom_bist_$domain
@@ -34,17 +36,20 @@ set_clock_groups -asynchronous \
   -group [concat bist_clk $dom_bist_clocks] \
   {*}$func_clocks
 
-# port timing, about 30 percent of the period each side
+# port timing
+# max is 30 percent of the period. Min is 5 percent of the period at the
+# inputs, and a 20 ps hold of the receiving flop at the outputs.
 proc port_delay {clock period inputs outputs} {
   set max [expr {0.3 * $period}]
-  set min [expr {0.05 * $period}]
+  set input_min [expr {0.05 * $period}]
+  set output_min -20
   if {[llength $inputs]} {
     set_input_delay -clock $clock -max $max [get_ports $inputs]
-    set_input_delay -clock $clock -min $min [get_ports $inputs]
+    set_input_delay -clock $clock -min $input_min [get_ports $inputs]
   }
   if {[llength $outputs]} {
     set_output_delay -clock $clock -max $max [get_ports $outputs]
-    set_output_delay -clock $clock -min [expr {-$min}] [get_ports $outputs]
+    set_output_delay -clock $clock -min $output_min [get_ports $outputs]
   }
 }
 
