@@ -1,0 +1,73 @@
+#!/usr/bin/env python3
+"""Print the sign-off figures of finished layouts and fail on any miss."""
+
+import argparse
+import pathlib
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+
+
+def read_figures(path):
+    figures = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if not words:
+            continue
+        key = " ".join(words[:-1])
+        try:
+            figures[key] = float(words[-1])
+        except ValueError:
+            raise SystemExit(f"{path}:{number}: unparsed line: {line}")
+    return figures
+
+
+def check_layout(work):
+    build = work.name
+    reports = work / "reports" / "asap7" / build / "base"
+    signoff = reports / "6_signoff.rpt"
+    drc = reports / "5_route_drc.rpt"
+    for path in (signoff, drc):
+        if not path.is_file():
+            raise SystemExit(f"{build}: missing report {path}")
+
+    figures = read_figures(signoff)
+    needed = ["cells", "area", "nets", "routed"]
+    needed += [f"{kind} {corner}" for corner in CORNERS for kind in ("setup", "hold")]
+    missing = [key for key in needed if key not in figures]
+    if missing:
+        raise SystemExit(f"{build}: no {', '.join(missing)} in {signoff}")
+
+    violations = len(re.findall(r"^\s*violation type", drc.read_text(), re.MULTILINE))
+
+    print(f"{build}: {figures['cells']:.0f} cells, area {figures['area']:.1f} um2, "
+          f"{figures['routed']:.0f} of {figures['nets']:.0f} nets routed, "
+          f"{violations} DRC violations")
+    failures = []
+    for corner in CORNERS:
+        setup = figures[f"setup {corner}"]
+        hold = figures[f"hold {corner}"]
+        print(f"{build}: {corner} worst setup slack {setup:.2f} ps, worst hold slack {hold:.2f} ps")
+        if setup < 0 or hold < 0:
+            failures.append(f"negative slack at {corner}")
+    if figures["routed"] != figures["nets"]:
+        failures.append("unrouted nets")
+    if violations:
+        failures.append("DRC violations")
+    for failure in failures:
+        print(f"{build}: FAIL {failure}")
+    return not failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("work", nargs="+", type=pathlib.Path,
+                        help="work folder of one build's layout")
+    args = parser.parse_args()
+    results = [check_layout(work) for work in args.work]
+    sys.exit(0 if all(results) else 1)
+
+
+if __name__ == "__main__":
+    main()
