@@ -24,7 +24,7 @@ TEST_RESULTS = $(TEST_DIR)/results.txt
 COVERAGE_DIR = $(BUILD_DIR)/coverage
 COVERAGE_DATA = $(COVERAGE_DIR)/data
 
-FRAGMENTS := dv/formal/formal.mk dv/mutants.mk tools/synth.mk
+FRAGMENTS := dv/formal/formal.mk dv/mutants.mk tools/synth.mk tools/pnr.mk
 -include $(FRAGMENTS)
 
 .PHONY: ci ci-full lint elab test coverage model venv clean
