@@ -1,12 +1,26 @@
 `timescale 1ns / 10ps
 
+`ifdef CLB_LARGE
+`define GATE_TOP clb_large
+`else
+`define GATE_TOP clb_small
+`endif
+
 module tb_gate_reset;
 
+`ifdef CLB_LARGE
+  localparam int NumChains = 512;
+  localparam int NumChannels = 8;
+  localparam int NumDomains = 8;
+  localparam int NumLanes = 16;
+  localparam int NumIo = 32;
+`else
   localparam int NumChains = 128;
   localparam int NumChannels = 4;
   localparam int NumDomains = 4;
   localparam int NumLanes = 8;
   localparam int NumIo = 16;
+`endif
 
   localparam realtime ResetTime = 200ns;
   localparam realtime SettleTime = 150ns;
@@ -70,7 +84,7 @@ module tb_gate_reset;
     end
   end
 
-  clb_small dut (
+  `GATE_TOP dut (
       .tck(tck),
       .trst_n(trst_n),
       .tms(tms),
