@@ -9,10 +9,11 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/clb_$(1)/clb_$(1).v \
 	-o $(call PNR_RESULTS,$(1))/1_2_yosys.v -o $(call PNR_RESULTS,$(1))/1_2_yosys.sdc
 
-.PHONY: pnr pnr-large pnr-small pnr-report
+.PHONY: pnr pnr-large pnr-small pnr-report pnr-equiv pnr-equiv-large pnr-equiv-small
 
 pnr: $(addprefix pnr-,$(BUILDS))
 	python3 scripts/pnr_report.py $(addprefix $(PNR_DIR)/clb_,$(BUILDS))
+	$(MAKE) --no-print-directory pnr-equiv
 
 # the flow skips its own synthesis when it finds the netlist and sdc in place
 pnr-large pnr-small: pnr-%: synth-%
@@ -25,3 +26,10 @@ pnr-large pnr-small: pnr-%: synth-%
 
 pnr-report:
 	python3 scripts/pnr_report.py $(addprefix $(PNR_DIR)/clb_,$(BUILDS))
+
+# equivalence of the routed netlists with their rtl
+pnr-equiv: $(addprefix pnr-equiv-,$(BUILDS))
+
+pnr-equiv-large pnr-equiv-small: pnr-equiv-%: synth-%
+	@test -f $(call PNR_RESULTS,$*)/6_final.v || { echo "no routed netlist of clb_$*"; exit 1; }
+	$(call eqcheck_run,$*,$(call PNR_RESULTS,$*)/6_final.v,$(SYNTH_DIR)/clb_$*/stages,$(PNR_DIR)/eqcheck_$*)
