@@ -3,6 +3,12 @@ SYNTH_DIR := build/synth
 SYNTH_CELL_LIMIT_large := 12000
 SYNTH_CELL_LIMIT_small := 6000
 
+# the small build takes the kit's half-drive gates to reach its cell target.
+# The large build keeps the platform's list, because with those gates its
+# register decode misses bist_clk at synthesis.
+SYNTH_CELL_SET_large := platform
+SYNTH_CELL_SET_small := half_drive
+
 SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS = $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	$(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -20,7 +26,7 @@ synth: $(addprefix synth-,$(BUILDS))
 
 synth-large synth-small: synth-%:
 	@mkdir -p $(SYNTH_DIR)/clb_$*
-	@gatesyn tools/synth.tcl clb_$* rtl/clb_$*.f $(SYNTH_DIR)/clb_$* $(SYNTH_CELL_LIMIT_$*) \
+	@gatesyn tools/synth.tcl clb_$* rtl/clb_$*.f $(SYNTH_DIR)/clb_$* $(SYNTH_CELL_LIMIT_$*) $(SYNTH_CELL_SET_$*) \
 		> $(SYNTH_DIR)/clb_$*/synth.log 2>&1 \
 		|| { tail -n 20 $(SYNTH_DIR)/clb_$*/synth.log; exit 1; }
 	@grep '^clb_$* ' $(SYNTH_DIR)/clb_$*/synth.log

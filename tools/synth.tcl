@@ -1,5 +1,5 @@
-# gatesyn tools/synth.tcl TOP FILE_LIST OUT_DIR CELL_LIMIT
-lassign $argv top file_list out_dir cell_limit
+# gatesyn tools/synth.tcl TOP FILE_LIST OUT_DIR CELL_LIMIT CELL_SET
+lassign $argv top file_list out_dir cell_limit cell_set
 
 # asap7 slow corner, regular vt
 set platform $::env(FLOW_HOME)/platforms/asap7
@@ -17,7 +17,21 @@ foreach lib $lib_files {
 read_lef $platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 
 # the platform's list but for the clock gate, which the wrapper instantiates
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
+# half_drive also takes the kit's xp5 and xp67 gates, most of them inverting.
+# They absorb the inverter behind each flop's inverted output, which the x1
+# and x2 gates, nearly all non-inverting, cannot.
+switch -- $cell_set {
+  platform {
+    set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
+  }
+  half_drive {
+    set_dont_use {*x1p*_ASAP7* *xp33_ASAP7* *xp25_ASAP7* *xp2_ASAP7* SDF*}
+  }
+  default {
+    puts stderr "synthesis: unknown cell set '$cell_set'"
+    exit 1
+  }
+}
 
 # sources
 set sources {}
