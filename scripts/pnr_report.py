@@ -24,8 +24,11 @@ def read_figures(path):
 
 
 def check_layout(work):
-    build = work.name
-    reports = work / "reports" / "asap7" / build / "base"
+    designs = sorted((work / "reports" / "asap7").glob("*/base"))
+    if len(designs) != 1:
+        raise SystemExit(f"{work}: expected the reports of one design, found {len(designs)}")
+    reports = designs[0]
+    build = reports.parent.name
     signoff = reports / "6_signoff.rpt"
     drc = reports / "5_route_drc.rpt"
     for path in (signoff, drc):
