@@ -8,6 +8,8 @@ SYNTH_CELL_LIMIT_small := 6000
 # register decode misses bist_clk at synthesis.
 SYNTH_CELL_SET_large := platform
 SYNTH_CELL_SET_small := half_drive
+SYNTH_GATING_large := plain
+SYNTH_GATING_small := gated
 
 SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS = $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
@@ -26,7 +28,7 @@ synth: $(addprefix synth-,$(BUILDS))
 
 synth-large synth-small: synth-%:
 	@mkdir -p $(SYNTH_DIR)/clb_$*
-	@gatesyn tools/synth.tcl clb_$* rtl/clb_$*.f $(SYNTH_DIR)/clb_$* $(SYNTH_CELL_LIMIT_$*) $(SYNTH_CELL_SET_$*) \
+	@gatesyn tools/synth.tcl clb_$* rtl/clb_$*.f $(SYNTH_DIR)/clb_$* $(SYNTH_CELL_LIMIT_$*) $(SYNTH_CELL_SET_$*) $(SYNTH_GATING_$*) \
 		> $(SYNTH_DIR)/clb_$*/synth.log 2>&1 \
 		|| { tail -n 20 $(SYNTH_DIR)/clb_$*/synth.log; exit 1; }
 	@grep '^clb_$* ' $(SYNTH_DIR)/clb_$*/synth.log

@@ -1,5 +1,5 @@
-# gatesyn tools/synth.tcl TOP FILE_LIST OUT_DIR CELL_LIMIT CELL_SET
-lassign $argv top file_list out_dir cell_limit cell_set
+# gatesyn tools/synth.tcl TOP FILE_LIST OUT_DIR CELL_LIMIT CELL_SET GATING
+lassign $argv top file_list out_dir cell_limit cell_set gating
 
 # asap7 slow corner, regular vt
 set platform $::env(FLOW_HOME)/platforms/asap7
@@ -48,6 +48,12 @@ read_rtl -top $top -define CLB_ASAP7 -define SYNTHESIS {*}$sources
 set_reset_inputs {trst_n presetn bist_rst_n}
 set_design_rules -same_polarity
 set_thread_count 8
+
+# enables shared by four or more bits become clock gates in place of a
+# multiplexer per bit
+if {$gating eq "gated"} {
+  set_clock_gating -cells ICGx1_ASAP7_75t_R -min_bits 4
+}
 
 link_design $top
 read_sdc syn/clb.sdc
