@@ -1,0 +1,113 @@
+Sign-off
+========
+
+Both builds are synthesized, placed and routed whole on the ASAP7 kit, and
+their netlists are checked against the RTL. None of these steps runs in CI.
+``tools/README.rst`` says which tool runs each step.
+
+Constraints
+-----------
+
+One constraint file, ``syn/clb.sdc``, serves synthesis and layout of both
+builds. Times are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Source
+     - Period
+   * - ``tck``
+     - port ``tck``
+     - 20,000
+   * - ``pclk``
+     - port ``pclk``
+     - 4,000
+   * - ``bist_clk``
+     - port ``bist_clk``
+     - 2,500
+   * - ``func_clk_d``
+     - port ``func_clk[d]``
+     - 1,000
+   * - ``dom_func_d``
+     - output of the clock OR cell of domain d, from ``func_clk_d``
+     - 1,000
+   * - ``dom_bist_d``
+     - output of the clock OR cell of domain d, from ``bist_clk``
+     - 2,500
+
+Every data port has a maximum delay of 30 percent of its clock's period. The
+minimum delay is 5 percent of the period at inputs and -20 ps at outputs,
+which stands for the hold time of the receiving flop. The clock ports, the
+clock inputs and the ``dom_clk`` outputs, carry clocks and have no port
+delay. The insertion delay from ``bist_clk`` or ``func_clk[d]`` to
+``dom_clk[d]`` is therefore not bounded by a constraint.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exception
+     - Reason
+   * - ``tck``, ``pclk``, ``bist_clk`` with the ``dom_bist`` clocks, and each
+       ``func_clk_d`` with ``dom_func_d`` are asynchronous groups
+     - Every path between them passes a synchronizer or a payload that is held
+       stable while its request crosses.
+   * - ``dom_func_d`` and ``dom_bist_d`` are physically exclusive
+     - The clock controller opens one gate only after the other has shut, so
+       the OR cell never passes both clocks at once.
+   * - False paths from ``trst_n``, ``presetn`` and ``bist_rst_n``
+     - ``presetn`` and ``bist_rst_n`` are released through reset
+       synchronizers, and ``trst_n`` is released while TMS is high, which
+       holds every ``tck`` flop at its reset value.
+
+Synthesis
+---------
+
+``make synth`` synthesizes both builds with the RVT libraries of the slow
+corner and prints the cell count against the target and the worst setup slack
+of each clock. The large build uses the platform's list of cells. The small
+build also uses the kit's half-drive gates, most of them inverting, and clock
+gating of enables shared by four or more bits, because the platform's list
+leaves one inverter behind every flop and one multiplexer in front of every
+enabled bit. Storing registers inverted, which the equivalence check would
+have had to match, was tried first and saved one cell.
+
+Layout
+------
+
+``make pnr`` runs the stock OpenROAD flow on each build from floorplan to
+GDS, with the synthesized netlist in place of the flow's own synthesis. The
+settings are in ``syn/large/config.mk`` and ``syn/small/config.mk``. The core
+is square at 50 percent utilization, placement density is 0.60, and hold is
+repaired to a margin of 10 ps. Timing is analyzed at two corners, WC (slow
+libraries, 0.63 V, 100 C) and BC (fast libraries, 0.77 V, 25 C), with the
+extracted parasitics of the routed design. The hook ``syn/signoff.tcl`` writes
+the final figures, and ``scripts/pnr_report.py`` prints them and fails on a
+missing report, an unrouted net, a router DRC violation or a negative setup or
+hold slack at either corner. The routed netlists are then checked for
+equivalence with the RTL (``make pnr-equiv``). The flow's working files go to
+``build/pnr``.
+
+Netlist checks
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Check
+   * - ``make synth-equiv``
+     - The synthesized netlist of each build is equivalent to its RTL.
+   * - ``make pnr-equiv``
+     - The routed netlist of each build is equivalent to its RTL.
+   * - ``make synth-gate-sim``
+     - The synthesized netlist of each build, with the kit's cell models and
+       every flop unknown at the start, leaves reset with every control output
+       known (``syn/tb_gate_reset.sv``).
+   * - ``make synth-gate-test``
+     - The synthesized netlist of each build runs the top-level test ``lbist``
+       (seed 20) in the top-level testbench against the model.
+
+The equivalence checks compare registers freely and do not look for glitches
+on clocks and resets, because the block has several clocks. The gate-level
+runs use the typical-corner cell models without timing.
