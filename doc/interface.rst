@@ -514,7 +514,7 @@ Every other address is unmapped. The fields are:
    * - STATUS
      - 4
      - TEST_ACTIVE
-     - RO, every domain has acknowledged test mode
+     - RO, test mode is set and every domain has acknowledged it
    * - STATUS
      - 8
      - CONFIG_ERROR
@@ -619,7 +619,9 @@ refused:
 * a write to COMMAND with START set and STOP clear while STATUS.BUSY is set
   (this does not set STATUS.CONFIG_ERROR, whatever the configuration),
 * a write to COMMAND with START set and STOP clear whose configuration is
-  invalid (this also sets STATUS.CONFIG_ERROR).
+  invalid (this also sets STATUS.CONFIG_ERROR),
+* a write to CTRL with byte 0 strobed while a change of TEST_MODE is open (see
+  `CTRL and test mode`_).
 
 START and STOP are in byte 0 of COMMAND, so a COMMAND write with PSTRB[0] clear
 starts and stops nothing and is not refused.
@@ -631,22 +633,47 @@ bits. IRQ_ENABLE and STATUS can be written at any time.
 COMMAND
 ~~~~~~~
 
-START and STOP are pulses that act in the cycle the write is served. A write
-with STOP set performs STOP and ignores START. STOP is always accepted. STOP
-with no run in progress has no effect.
+START and STOP are write-1 pulses. Both are registered once in the register
+file, so the sequencer acts on them in the cycle after the cycle in which the
+write is served. A write with STOP set performs STOP and ignores START. STOP is
+always accepted. STOP with no run in progress has no effect.
 
-START is accepted when STATUS.BUSY is clear and the configuration is valid. It
-then clears STATUS.DONE, PASS and FAIL, PATTERN_INDEX and RUN_CYCLES, and sets
-BUSY, which reads 1 from the next access served. The configuration is valid
-when all of these hold:
+START is accepted when STATUS.BUSY is clear and the configuration is valid. In
+the cycle it is served it clears STATUS.DONE, PASS and FAIL. From the next
+cycle BUSY reads 1, PATTERN_INDEX reads 0 and RUN_CYCLES counts from 1, so a
+second START served in that cycle is refused as busy and a configuration write
+in that cycle is refused as locked. A STOP served in the cycle after an
+accepted START ends that run. The configuration is valid when all of these
+hold in the cycle START is served:
 
-* STATUS.TEST_ACTIVE is set,
+* CTRL.TEST_MODE is set and STATUS.TEST_ACTIVE is set,
 * TOGGLE_CFG.WEIGHT is at most 4,
 * TOGGLE_CFG.SEED is not 0, if TOGGLE_CFG.ENABLE is set and WEIGHT is not 0,
 * in LBIST mode, CHAIN_LENGTH is 1 to 4096, PATTERN_COUNT is not 0 and SEED is
   not 0,
 * in compressed-scan mode, INIT_CYCLES is at least the mask code's cycle count
   (2 in ``clb_large``, 3 in ``clb_small``, see `Mask code`_).
+
+CTRL and test mode
+~~~~~~~~~~~~~~~~~~
+
+CTRL.TEST_MODE hands the domain clocks to the engine. STATUS.TEST_ACTIVE is set
+from the cycle after every domain has acknowledged TEST_MODE = 1 with its fast
+gate shut, and reads 0 from the cycle after a write that clears TEST_MODE, even
+while the domains are still switching back. A domain with a DOMAIN_FAULT from a
+capture handshake holds TEST_ACTIVE clear until that handshake has closed, or
+until test mode has been left and acknowledged and then entered again.
+``cut_scan_en`` is high only while TEST_ACTIVE is set.
+
+A change of TEST_MODE is open from the cycle after the write that changed it
+until every domain has acknowledged the new value or has reported CLOCK_ERROR
+for it. While it is open, a write to CTRL with byte 0 strobed is refused with
+an error response and changes neither MODE nor TEST_MODE. It does not set
+CONFIG_ERROR. A write that leaves TEST_MODE unchanged opens no change. A quick
+1, 0, 1 sequence therefore has its middle write refused until the domains have
+acknowledged the first, so no acknowledge of an older change can be taken for a
+newer one. CTRL is also locked while busy, so TEST_MODE never changes during a
+run.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -660,18 +687,26 @@ the end of that cycle.
   writes to one register therefore leave the APB's value, and a read from one
   master served after a write from the other sees the write.
 * START from both masters in one cycle: the TAP's START is served first. If it
-  is accepted, the APB's START is refused because BUSY is set.
+  is accepted, the APB's START, served in the next cycle, is refused because
+  BUSY is set.
+* START from one master and STOP from the other in one cycle, in either order
+  of service: a START served one cycle before the STOP ends at the end of
+  cycle 2 without a result. A STOP served before the START has no effect on it.
+* TEST_MODE = 0 and START in one cycle or in consecutive cycles. If the CTRL
+  write is served first, START is refused with CONFIG_ERROR because TEST_MODE
+  is clear in its cycle. If START is served first and accepted, the CTRL write
+  is refused because BUSY is set. In neither case does a shift happen with
+  TEST_MODE clear.
 * A W1C write and the hardware setting the same status bit in one cycle: the
   bit stays set.
-* STOP and the end of a run in one cycle: an LBIST run whose compare cycle is
-  the cycle in which STOP is served ends with its result, and the STOP has no
-  effect. STOP served after a capture timeout, while the run waits for its
+* STOP and the end of a run: an LBIST run whose compare cycle is the cycle
+  after the one in which STOP is served ends with its result, and the STOP has
+  no effect. STOP served after a capture timeout, while the run waits for its
   handshakes to close, changes nothing, and the run still ends with DONE and
   FAIL.
-* STOP served in the last cycle of a capture window: the STOP wins, that
-  window is not counted in PATTERN_INDEX and no CAPTURE_TIMEOUT is set.
-* START served in the cycle in which a run ends: START is refused, because BUSY
-  is still set in that cycle.
+* STOP served in the second to last cycle of a capture window: the STOP wins,
+  that window is not counted in PATTERN_INDEX and no CAPTURE_TIMEOUT is set.
+* START served in the last cycle in which BUSY reads 1: START is refused.
 * Which of two accesses presented in different engine cycles is served first
   follows their arrival in the engine, which depends on the synchronizer delay.
   Software that needs an order between the masters must wait for the first
@@ -686,28 +721,23 @@ responds, then is high for one cycle with PRDATA and PSLVERR. PPROT is ignored.
 PSTRB is used on writes and ignored on reads.
 
 The transfer ends with PSLVERR for every refused write, for an unmapped
-address, when ``bist_rst_n`` is low at PSEL or is asserted before the engine has
-answered, and when the engine has not responded within 256 ``pclk`` cycles.
-Counting the first cycle with PSEL high as cycle 1, PREADY is high no later
-than cycle 256. A stopped ``bist_clk`` therefore never stalls the bus. A
-transfer that starts while the engine is still leaving reset (``bist_rst_n``
-already high) waits for it and then completes normally. A reset that lands
-after the engine has answered, within the last three ``pclk`` cycles before
-PREADY, can still give a response without error, because the answer was
-taken before the reset. A write is never applied after the engine reset that
-ended it.
+address, when the engine has not responded within 256 ``pclk`` cycles, and when
+an engine reset ends it as `Resets in mid-access`_ sets out. Counting the first
+cycle with PSEL high as cycle 1, PREADY is high no later than cycle 256, also
+when the transfer has waited for the engine to leave reset. A stopped
+``bist_clk`` therefore never stalls the bus.
 
 With ``pclk`` at 250 MHz and ``bist_clk`` at 400 MHz, an isolated access has
 PREADY high no later than cycle 10, and each of a stream of back-to-back
 accesses no later than cycle 14 of its own transfer. These bounds hold for every
-synchronizer latency of `Clock domain crossings`_. They do not apply to the
-first transfer after ``presetn`` or ``bist_rst_n``, which also waits until the
-engine has armed again (about 20 ``pclk`` cycles after ``bist_rst_n``).
+synchronizer latency of `Clock domain crossings`_ once the flush that follows a
+reset has closed. The first transfer after a reset has its own bound, given in
+`First access after a reset`_.
 
-A write that timed out or was ended by an engine reset may still be applied
-once by the engine. It is never applied twice. A transfer that follows a
-timed-out transfer waits until the engine has answered or reset, so it never
-takes the late response of the previous one.
+A write that timed out may still be applied once by the engine. It is never
+applied twice. A transfer that follows a timed-out transfer waits until the
+engine has answered or reset, so it never takes the late response of the
+previous one.
 
 TAP
 ---
@@ -793,58 +823,191 @@ Update-DR starts an access with the shifted fields when no access is pending.
 The access has completed when at least 4 ``tck`` periods plus 6 ``bist_clk``
 periods have passed after the rising edge of ``tck`` that leaves Update-DR. At
 50 MHz TCK and 400 MHz ``bist_clk``, a host that spends 4 TCK cycles in
-Run-Test/Idle between Update-DR and Capture-DR finds the access completed. A
-stopped ``bist_clk`` leaves the access PENDING until the engine is reset, and an
-engine reset ends it with ERROR.
+Run-Test/Idle between Update-DR and Capture-DR finds the access completed. This
+holds once the flush that follows a reset has closed, and the first access
+after a reset has the bound of `First access after a reset`_. A stopped
+``bist_clk`` leaves the access PENDING until the engine is reset, and the engine
+reset then ends it with ERROR.
 
-Test-Logic-Reset, entered by TMS or by ``trst_n``, drops a pending request. An
-access in flight at that moment may or may not be applied, and is applied at
-most once. The next access after Test-Logic-Reset waits until the engine has
-armed again.
+Test-Logic-Reset, entered by TMS or by ``trst_n``, drops a pending access with
+the outcome that `Resets in mid-access`_ gives, and the next access waits for
+the flush.
 
 Clock domain crossings
 ----------------------
 
-Each master presents a request to the engine as a four-phase level handshake,
-with the address, data and strobes held while the request is high. Every data
-synchronizer is two flops, and its simulation model adds a random third cycle
-when the plusarg ``+clb_sync_random`` is given. The engine side of each
-handshake (its responder) is reset by ``bist_rst_n`` and also by the reset of
-its own master. That reset is ``presetn`` for the APB port, and ``trst_n`` or
-the Test-Logic-Reset state for the TAP. It is asserted asynchronously and
-released on ``bist_clk`` through a two-flop reset synchronizer. The rules that
-keep a request from being lost or applied twice across any single reset are:
+Each master reaches the engine through a requester on its own clock and a
+responder in the engine. The requester presents each access as a four-phase
+level handshake. The write bit, address, data and strobes come from holding
+flops that no reset clears and that load only in the cycle the request rises,
+so they are stable while the request is high and after a reset of the
+requester until its flush has been acknowledged. Every data synchronizer is two
+flops, and its simulation model adds a random third cycle when the plusarg
+``+clb_sync_random`` is given.
 
-* A responder executes a request only after it has seen that request low
-  since its own reset. Its request synchronizer resets to high, and its
-  acknowledge and armed flags reset to low.
-* The responder reports that it has seen the request low (armed) to the
-  requester. A requester starts an access only when the acknowledge is low,
-  the engine is armed and no engine reset is pending. Its armed synchronizer
-  is cleared by its own reset and by ``bist_rst_n``, so after either reset it
-  waits until the responder has armed again.
-* A request that the master's reset drops has either been executed once
-  before the responder reset or is never executed. No acknowledge from before
-  the reset can reach the requester after it, so the first access after a
-  master reset is executed normally.
-* ``bist_rst_n`` sets a flag in each requester asynchronously, however short
-  the pulse. The flag is synchronized before use. It is cleared only after the
-  requester has dropped its request and seen the acknowledge low and the engine
-  armed again. An access in flight when the flag sets ends with an error and is
-  not retried, even when the engine has already acknowledged it.
-* The engine's read data and error response registers are not reset, so a
-  response that has been acknowledged stays stable.
-* A requester that gives up on an access (timeout) keeps its request, address
-  and data until the engine acknowledges or resets, discards that response and
-  completes the return to zero before the next access.
+The responder serves a request when it is armed, that is when it has seen the
+request low since its last flush. It serves it once, answers with an
+acknowledge, and drops the acknowledge when the request falls. The requester
+issues a request only when the acknowledge is low, the engine is armed and its
+flush has closed. The response register (error and read data) has no reset and
+changes only when a request is served, so a response stays stable from its
+acknowledge until the next request of the same master. Each master has its own
+responder and response register.
+
+Reset reach
+~~~~~~~~~~~
+
+A reset clears asynchronously only the flops of its own domain. It reaches the
+other domains through one synchronized signal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Flops it clears or sets
+     - Seen by the engine or the requesters as
+   * - ``presetn``
+     - the APB port and its requester, through the port's reset synchronizer
+     - the APB flush request, which the reset raises
+   * - ``trst_n`` and Test-Logic-Reset
+     - the TAP controller, instruction and data registers and the TAP requester
+     - the TAP flush request, which the reset raises
+   * - ``bist_rst_n``
+     - every engine flop through the engine reset synchronizer, and the
+       engine-reset flag of each requester (set)
+     - the engine-reset flag, read through a synchronizer
+
+``presetn``, ``trst_n`` and Test-Logic-Reset clear no engine flop, so a write is
+applied to every bit of its register in one ``bist_clk`` cycle or not at all.
+The engine-reset flag is the only requester flop that ``bist_rst_n`` reaches.
+
+Flush
+~~~~~
+
+A requester runs a flush after its own reset and after it has seen the
+engine-reset flag, and issues nothing before the flush has closed:
+
+#. The requester raises its flush request. A reset of the requester raises it
+   asynchronously and holds it while the reset lasts.
+#. The responder synchronizes it, clears its acknowledge and armed state
+   synchronously, ignores the access request and answers with a flush
+   acknowledge.
+#. The requester drops the flush request, and the responder drops the flush
+   acknowledge.
+#. The flush has closed when the requester sees the flush acknowledge low. The
+   responder arms again once it sees both the flush request and the access
+   request low.
+
+After an engine reset the responder's request synchronizer reads high and the
+responder stays unarmed until a flush has run, so no request issued before the
+requester saw the flag is served after the reset. The engine-reset flag is set
+by ``bist_rst_n`` however short the pulse. The requester clears it once its
+request and the acknowledge are low, waits until the flag reads clear, and then
+raises its flush request. A ``bist_rst_n`` pulse after that sets the flag again
+and gives a second flush.
+
+Resets in mid-access
+~~~~~~~~~~~~~~~~~~~~
+
+An access is taken at the rising clock edge of its master that ends the APB
+setup phase or leaves Update-DR. The table gives the outcome of a reset that
+meets it. Every outcome applies a write to all bits of its register in one
+``bist_clk`` cycle or not at all, and never applies it twice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Reset
+     - When it is asserted
+     - Outcome
+   * - ``presetn``
+     - during a transfer
+     - The transfer is lost with the port. A write was applied once before the
+       flush closed, or never.
+   * - ``trst_n`` or Test-Logic-Reset
+     - while an access is PENDING
+     - The access is dropped and the status reads OK. A write was applied once
+       before the flush closed, or never.
+   * - ``bist_rst_n``
+     - before the take, or while the access waits for the engine to leave
+       reset or for its flush
+     - The access waits and completes normally, executed once after the reset.
+       An APB transfer still waiting at cycle 256 ends with PSLVERR and is
+       never executed.
+   * - ``bist_rst_n``
+     - after the take and before the next rising edge of its master's clock
+     - Either outcome of the row before or of the row after. The access
+       completes normally only if the engine had not served it before the
+       reset, and is then executed after the reset within the bound of
+       `First access after a reset`_.
+   * - ``bist_rst_n``
+     - later, before the engine's acknowledge has reached the requester
+     - The access ends with an error (PSLVERR, or status ERROR with read data
+       0). A write was applied once before the reset, or never.
+   * - ``bist_rst_n``
+     - after the acknowledge has reached the requester, which for the APB is
+       within the last three ``pclk`` cycles before PREADY
+     - The access completes normally with the response given before the
+       reset. A write is then undone by the reset.
+
+A read that completes normally returns the value its register held in the
+cycle it was served, so a read served after an engine reset returns the reset
+value. The other master's accesses are not affected by a flush. Whether a write
+dropped by a requester reset was applied before or after an access of the other
+master served in the same few cycles is free.
+
+A requester that gives up on an access (APB timeout) keeps its request, address
+and data until the engine acknowledges or the engine-reset flag is seen,
+discards that response and completes the return to zero before the next
+access.
+
+First access after a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first access after a reset waits for the flush, and after ``bist_rst_n``
+also for the flag to clear. It then completes without error, unless a later
+reset or the APB time-out ends it. The bounds below hold for every
+synchronizer latency, with A the period of the master's clock and B the
+``bist_clk`` period. The APB transfer starts in the first ``pclk`` cycle after
+the reset ends, and the TAP access is taken at any rising edge of ``tck`` after
+it (no earlier than the fifth after leaving Test-Logic-Reset).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Request issued no later than
+     - APB at 250 MHz ``pclk`` and 400 MHz ``bist_clk``
+     - TAP access completed after the rising edge of ``tck`` that leaves
+       Update-DR
+   * - ``presetn``
+     - 11 A + 8 B after ``presetn`` rises
+     - PREADY by cycle 21
+     - not affected
+   * - ``trst_n`` or Test-Logic-Reset
+     - 10 A + 8 B after the rising edge of ``tck`` that leaves
+       Test-Logic-Reset
+     - not affected
+     - 9 ``tck`` plus 14 ``bist_clk`` periods
+   * - ``bist_rst_n``
+     - 19 A + 8 B after ``bist_rst_n`` rises, counting A from the first
+       rising edge of the master's clock after that if the clock was stopped
+     - PREADY by cycle 31
+     - 22 ``tck`` plus 14 ``bist_clk`` periods
+
+At 50 MHz TCK and 400 MHz ``bist_clk`` a host that spends 11 TCK cycles in
+Run-Test/Idle after the first Update-DR after Test-Logic-Reset, or 24 after
+``bist_rst_n``, finds the access completed.
 
 LBIST mode
 ----------
 
 Set CTRL.MODE to 0 and CTRL.TEST_MODE to 1, wait for STATUS.TEST_ACTIVE, write
 the configuration and then COMMAND.START. Cycles below are ``bist_clk`` cycles,
-and cycle 0 is the cycle in which START is served. L is CHAIN_LENGTH, P is
-PATTERN_COUNT, S is SE_SETTLE and W is CAPTURE_WINDOW.
+and cycle 0 is the cycle in which START is served. In cycle 1 the sequencer
+takes the registered START and ``cut_scan_en`` is still 0. L is CHAIN_LENGTH,
+P is PATTERN_COUNT, S is SE_SETTLE and W is CAPTURE_WINDOW.
 
 .. list-table::
    :header-rows: 1
@@ -852,14 +1015,14 @@ PATTERN_COUNT, S is SE_SETTLE and W is CAPTURE_WINDOW.
    * - Cycles
      - Step
      - ``cut_scan_en``
-   * - 1
+   * - 2
      - Load: ring generator takes SEED, toggle LFSR takes TOGGLE_CFG.SEED, MISR
        and PATTERN_INDEX are cleared
      - 1
-   * - 2
+   * - 3
      - Fill: every hold group takes the ring generator
      - 1
-   * - 3 to 2 + S
+   * - 4 to 3 + S
      - Settle
      - 1
    * - B(p) to B(p) + L - 1
@@ -884,11 +1047,11 @@ PATTERN_COUNT, S is SE_SETTLE and W is CAPTURE_WINDOW.
      - Compare with EXPECT
      - 0
 
-with B(p) = 3 + S + p(L + 2S + W) for p = 0 to P - 1 and F = B(P). The ring
+with B(p) = 4 + S + p(L + 2S + W) for p = 0 to P - 1 and F = B(P). The ring
 generator and the toggle LFSR step only in shift cycles, so with every group
 updating, the first two shifts carry the same ``chain_in``. STATUS.DONE,
 ``bist_done`` and the result are set at the end of cycle F + L + 1, so DONE
-first reads 1 in cycle T = 5 + S + P(L + 2S + W) + L, and RUN_CYCLES then reads
+first reads 1 in cycle T = 6 + S + P(L + 2S + W) + L, and RUN_CYCLES then reads
 T. The per-pattern overhead is exactly 2S + W cycles, and no cycle inside a
 load is idle.
 
@@ -931,26 +1094,38 @@ domain.
 STOP and the end of a run
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-STOP served in a shift, fill, load or settle cycle ends the run at the end of
-that cycle. STOP served in a capture window raises no further request and ends
-the run once the open handshake has closed. A run ended by STOP has no result:
+STOP acts in the cycle after the one in which it is served. STOP acting in a
+shift, fill, load or settle cycle ends the run at the end of that cycle. STOP
+acting in a capture window raises no further request and ends the run once the
+open handshake has closed. A run ended by STOP has no result:
 DONE, PASS and FAIL stay clear and ``bist_done`` stays low. However a run ends,
 BUSY stays set until every capture request is low and every done that was seen
 has fallen. ``cut_scan_en`` is 0 while the engine is idle.
+
+A DOMAIN_FAULT raised by a capture handshake during a run (see
+`Clock controllers`_) ends the run in the same way in either mode. The engine
+raises no further request, takes the faulted domain's handshake as closed and
+ends the run once every other open handshake has closed. An LBIST run then
+ends with DONE and FAIL set, as after a capture timeout, but the fault itself
+does not set CAPTURE_TIMEOUT. A compressed-scan run ends as if STOP had been
+written, with no result. A late capture of the faulted domain therefore never
+overlaps the pulses of another domain, and START stays refused while the
+faulted domain holds TEST_ACTIVE clear.
 
 Compressed-scan mode
 --------------------
 
 Set CTRL.MODE to 1 and CTRL.TEST_MODE to 1, wait for STATUS.TEST_ACTIVE, write
 the configuration and then COMMAND.START. START sets the active mask code to
-mask all chains and raises ``cut_scan_en``. The engine is ready for the first
-load S cycles after the cycle that served START. The mode ends with
+mask all chains and raises ``cut_scan_en``, both from cycle 2 when START is
+served in cycle 0. The engine is ready for the first load S + 1 cycles after
+the cycle that served START. The mode ends with
 COMMAND.STOP.
 
 The ``scan_en`` pin and the channel word on ``scan_in`` are registered at every
 rising edge of ``bist_clk``. The pin and channel words are ignored in LBIST
 mode. Let t0 be the first cycle in which the pin is high while the engine is
-ready, which after START is any cycle from S on and after a capture sequence
+ready, which after START is any cycle from S + 1 on and after a capture sequence
 any cycle from t1 + 2S + W on (below). Then:
 
 * Cycles t0 + 1 to t0 + I are the init cycles, with I the INIT_CYCLES. Init
@@ -1027,16 +1202,79 @@ All state below is in the engine domain. Bits are numbered from 0.
 Ring generator
 ~~~~~~~~~~~~~~
 
-The ring generator is a 64-stage ring whose characteristic polynomial is
-x^64 + x^55 + x^36 + x^26 + x^20 + x^10 + 1, which is primitive. One step is:
+The ring generator has the ring structure of Mrugalski, Rajski and Tyszer
+(Ring Generators, New Devices for Embedded Test Applications, IEEE
+Transactions on Computer-Aided Design, vol. 23, no. 9). Its 64 stages form a
+ring in which stage i - 1 drives stage i and stage 63 drives stage 0. Five
+feedback connections each take a source stage s to a two-input XOR in front of
+a destination stage d:
 
-* ``next[0] = r[63] ^ j[0]``,
-* ``next[i] = r[i-1] ^ (t[i] & r[63]) ^ j[i]`` for i = 1 to 63,
+.. list-table::
+   :header-rows: 1
 
-with ``t[i]`` = 1 for i in {10, 20, 26, 36, 55}. ``j[i]`` is the injection.
+   * - Source s
+     - Destination d
+     - Span (stages)
+   * - 3
+     - 14
+     - 11
+   * - 5
+     - 26
+     - 21
+   * - 11
+     - 38
+     - 27
+   * - 13
+     - 50
+     - 27
+   * - 7
+     - 63
+     - 8
+
+The span is the distance between s and d the short way round the ring. One
+step is:
+
+* ``next[i] = r[(i + 63) mod 64] ^ f[i] ^ j[i]`` for i = 0 to 63,
+
+with ``f[d] = r[s]`` for each connection (s, d), ``f[i]`` = 0 on every other
+stage, and ``j[i]`` the injection. As a matrix over GF(2), with the state a
+column vector whose element i is stage i, one step is ``r' = A r ^ B u``, where
+``A[i][(i + 63) mod 64]`` = 1, ``A[d][s]`` = 1 for each connection and every
+other element is 0, and u is the channel word with channel k in element k.
+``B[i][k]`` = 1 exactly when stage i is an injector stage of channel k.
+
+The characteristic polynomial of A is
+x^64 + x^55 + x^36 + x^26 + x^20 + x^10 + 1, which is primitive. The structure
+is the internal-XOR form of that polynomial, in which stage 63 drives the XOR in
+front of stage t for every term x^t, with each connection then moved forward
+along the ring by 4, 6, 12, 14 and 8 stages for the terms x^10, x^20, x^26,
+x^36 and x^55. Every source is below every destination, so each cycle through
+a connection passes stage 63 to stage 0 once and the polynomial is kept. Every
+stage drives at most one connection besides its successor, at most one XOR is
+in front of any stage, and every hold group has a destination other than its
+first stage, so no hold group is a plain delay line.
+
 Channel k injects its registered word bit into stages
 ``(32 / NUM_CHANNELS) k + 1`` and ``(32 / NUM_CHANNELS) k + 33``, and into no
-other stage. Injection is 0 in LBIST mode.
+other stage. No injector stage is a destination.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Injector stages of channel k
+     - Stages
+   * - ``clb_large``
+     - 4k + 1, 4k + 33
+     - every fourth stage from 1 to 61
+   * - ``clb_small``
+     - 8k + 1, 8k + 33
+     - every eighth stage from 1 to 57
+
+Injection is 0 in LBIST mode. The connections and the injector stages are
+generated, with the phase shifter table, by ``scripts/phase_shifter_table.py``
+into ``rtl/clb_ring_table_pkg.sv`` and ``dv/model/clb_ring_table.h``, which
+the RTL and the model read.
 
 Low-toggle control
 ~~~~~~~~~~~~~~~~~~
@@ -1053,11 +1291,58 @@ step. With update probability 1/8, the transition rate of every chain input over
 Phase shifter
 ~~~~~~~~~~~~~
 
-``chain_in[c]`` is the XOR of three hold register bits of chain c's hold group,
-given by a generated table. The table and its C twin are produced by
-``scripts/phase_shifter_table.py``, which also checks them. Every output is a
-distinct XOR of three ring generator stages, and the phases of any two outputs,
-measured on the free-running ring generator, are at least 4111 cycles apart.
+``chain_in[c]`` is the XOR of three distinct hold register bits of chain c's
+hold group, listed for each build in ``rtl/clb_phase_shifter_table_pkg.sv`` and
+in its C twin ``dv/model/clb_phase_shifter_table.h``, both generated by
+``scripts/phase_shifter_table.py``. No two chains of a build share a tap set.
+
+An output's phase is measured on the free-running ring generator with every
+group updating. Its value is ``f r`` for a row vector f over GF(2), and
+because the polynomial is primitive, f equals ``e_0 A^p`` for exactly one p
+modulo 2^64 - 1, where ``e_0`` selects stage 0. The output's value in cycle t
+is then that of stage 0 in cycle t + p, and p is its phase. The generator
+writes f as ``e_0 q(A)`` with q of degree below 64 and takes p as the discrete
+logarithm of q(x) to the base x modulo the ring polynomial. The phases of any
+two outputs of one build are at least 4111 cycles apart on the cycle of
+2^64 - 1 states, which is the longest chain (4096) plus the width of a hold
+group less one. ``python3 scripts/phase_shifter_table.py --check`` regenerates
+every table, checks it and reports these separations in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Minimum phase separation (cycles)
+   * - ``clb_large``
+     - 88,568,332,018,364
+   * - ``clb_small``
+     - 358,776,460,562,867
+
+Decompressor equations
+~~~~~~~~~~~~~~~~~~~~~~
+
+A compressed-scan load is linear over GF(2) in its channel words. Let I be the
+INIT_CYCLES, ``u_i`` the word of init cycle i, ``v_s`` the word of shift s,
+``R_i`` the ring generator after init cycle i, and A and B as under `Ring
+generator`_. Then:
+
+* ``R_0 = B u_0``, and ``R_i = A R_(i-1) ^ B u_i`` for i = 1 to I - 1.
+* During shift s the ring generator holds
+  ``Q_s = A^s R_(I-1) ^ sum over m < s of A^(s-1-m) B v_m``.
+* During shift 0 the hold register holds ``H_0 = R_(I-2)``, or 0 when I is 1.
+* During shift s > 0, hold group g holds group g of ``Q_m``, where m is the
+  last shift before s whose update enable for group g was set, or group g of
+  ``H_0`` when there was none. With TOGGLE_CFG.ENABLE clear every group updates
+  in every shift, so the hold register holds ``Q_(s-1)``.
+* ``chain_in[c]`` during shift s is the XOR of the hold register bits at chain
+  c's three taps. It is the bit that shift s loads into chain c, and after a
+  load of N shifts it lies N - 1 - s cells from the chain input.
+
+The update enables come from the toggle LFSR, which takes TOGGLE_CFG.SEED in
+init cycle 0, holds through the init cycles and steps once in every shift, and
+do not depend on the channel words. The mask code of a load is its own words of
+the last init cycles, as given under `Mask code`_. ATPG solves these equations
+for the care bits of a pattern and the mask code it needs.
 
 X mask and compactor
 ~~~~~~~~~~~~~~~~~~~~
@@ -1080,27 +1365,133 @@ Clock controllers
 -----------------
 
 Each ``dom_clk[d]`` is ``func_clk[d]`` through a fast gate ORed with
-``bist_clk`` through a slow gate. After reset the fast gate is open and the slow
-gate shut, so ``dom_clk`` follows ``func_clk``, and an engine reset in that
-state neither adds, drops nor shortens a pulse.
+``bist_clk`` through a slow gate. Both are latch-based clock gates, so an
+enable change takes effect at the next rising edge of the gate's own clock and
+never shortens a pulse. After reset the fast gate is open and the slow gate
+shut, so ``dom_clk`` follows ``func_clk``, and an engine reset in that state
+neither adds, drops nor shortens a pulse. The fast gate and the slow gate are
+never enabled at the same time, so no edge of ``dom_clk`` comes from both
+clocks.
+
+Test mode
+~~~~~~~~~
 
 Setting CTRL.TEST_MODE makes each domain's fast side shut its gate and
-acknowledge. STATUS.TEST_ACTIVE is set when every domain has acknowledged with
-its gate shut. Clearing TEST_MODE reverses this, the slow gate being shut
-before the fast gate opens. If a domain has not acknowledged a change of
-TEST_MODE within 1024 ``bist_clk`` cycles, CLOCK_ERROR and that domain's
-DOMAIN_FAULT bit are set. A domain's slow gate opens only on shift cycles and
-only while its fast side reports idle with its gate shut.
+acknowledge. A fast side acknowledges test mode only while it sees no capture
+request, so a request left over from an earlier test mode is never served.
+Clearing TEST_MODE reverses the sequence: the slow gate is shut first, and the
+fast gate opens only after the fast side has seen it shut. A domain passes a
+new value of TEST_MODE to its fast side only after the fast side has
+acknowledged the previous one.
 
-For a capture the engine raises the domain's request level with the slow gate
-shut and only when the domain's done is low. The fast side opens its gate for
-exactly PULSES[d] + 1 ``func_clk`` cycles, raises done, and drops done after the
-request falls. A done that has not risen within 1024 cycles of the request
-rising, or has not fallen within 1024 cycles of the request falling, sets
-CLOCK_ERROR and the domain's DOMAIN_FAULT bit. The engine then drops the
-request, counts the handshake as closed, and keeps that domain's slow gate shut
-until its fast side reports idle again, so a stopped ``func_clk`` can never
-hold BUSY. STATUS.TEST_ACTIVE clears in the cycle after TEST_MODE is cleared.
+The slow gate passes ``bist_clk`` in shift cycles only, and only while the
+domain has acknowledged test mode, its fast side reports idle with its gate
+shut, no capture is open and the domain holds no capture fault.
+
+Capture
+~~~~~~~
+
+For a capture the engine raises the domain's request with the slow gate shut
+and only when the domain's done is low. The fast side opens its gate for
+exactly PULSES[d] + 1 ``func_clk`` cycles, raises done, and drops done after
+the request falls. Once a request has been passed to the fast side, the
+controller holds it there until done has been seen, even if the engine drops
+its request earlier, and keeps the slow gate shut meanwhile. A late capture is
+therefore completed on the fast gate alone and never overlaps shift clocks.
+The held request is dropped unserved only when the fast side has acknowledged
+functional mode after TEST_MODE was cleared.
+
+Watchdogs
+~~~~~~~~~
+
+Each domain has two watchdogs of 1024 ``bist_clk`` cycles, one for the
+test-mode handshake and one for the capture handshake, so one handshake can
+never be reported early because of the other. Each starts in the cycle t given
+below and reports the domain if its handshake is still open in cycle
+t + 1023. CLOCK_ERROR and the domain's DOMAIN_FAULT bit then read 1 from cycle
+t + 1025. A handshake reported once is not reported again until a new edge
+restarts its watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Watchdog
+     - Cycle t
+     - Open until
+   * - test mode
+     - the first cycle with the new value of TEST_MODE
+     - the domain has acknowledged that value
+   * - capture, rise
+     - the first cycle with the request high
+     - done has been seen high
+   * - capture, fall
+     - the first cycle with the request low
+     - done has been seen low
+
+A test-mode report closes the mode change for the CTRL write rules, but the
+domain keeps its acknowledge, and so TEST_ACTIVE, clear. If its ``func_clk``
+resumes, the domain completes the change late. A further change of TEST_MODE
+restarts the watchdog and is reported again if the domain is still stuck.
+
+A capture report sets the domain's capture fault. The engine then drops the
+request and counts the handshake as closed, so a stopped ``func_clk`` never
+holds BUSY. While the fault is held the domain keeps its slow gate shut and its
+acknowledge clear, so TEST_ACTIVE reads 0 and START is refused. The fault is
+released when either of these happens:
+
+* the fast side answers the held request, which means that done rises and
+  falls and the fast side reports idle again,
+* TEST_MODE is cleared and the domain acknowledges functional mode, which
+  drops the held request unserved.
+
+After the second, entering test mode again gives no ``dom_clk`` pulse until
+the engine raises a new request.
+
+Outcomes
+~~~~~~~~
+
+The table gives the outcome at the domain clock for the cases in which a
+``func_clk`` stops or a handshake is left open. P is PULSES[d] + 1. The end of
+the run itself is given in `STOP and the end of a run`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``func_clk[d]`` stops after the request was raised and resumes before
+       the capture watchdog expires
+     - The capture completes late with exactly P pulses. No fault is reported.
+       In LBIST the run may end with CAPTURE_TIMEOUT, and BUSY stays set until
+       the handshake has closed.
+   * - ``func_clk[d]`` stops after the request was raised and resumes after
+       the capture watchdog expired, in test mode (for example while a retried
+       START is refused)
+     - The domain is reported. START is refused with CONFIG_ERROR while the
+       fault is held. When ``func_clk[d]`` resumes, the fast side delivers the
+       pulses of the held request that it has not yet delivered on its own
+       gate, so that the capture has P pulses in all, with the slow gate shut.
+       The fault is then released and TEST_ACTIVE returns.
+   * - As above in compressed scan, with a later domain enabled
+     - The run ends as if STOP had been written, and no later domain's request
+       is raised in that run. The late pulses of domain d fall where no other
+       domain pulses.
+   * - ``func_clk[d]`` stops in mid-capture, the capture watchdog expires, and
+       TEST_MODE is then cleared while it is still stopped
+     - Both watchdogs report, each once. When ``func_clk[d]`` resumes, the
+       fast side finishes a pulse train that it had begun, and otherwise acts
+       on the request and mode levels in the order its synchronizer shows them.
+       A request seen before the mode change is served with P pulses, a
+       request seen after it is dropped unserved. The domain then
+       acknowledges functional mode and its fault is released.
+   * - TEST_MODE is cleared with a request held, and set again
+     - The held request is dropped when the domain acknowledges functional
+       mode. After re-entry ``dom_clk[d]`` gives no pulse until a new request.
+   * - ``func_clk[d]`` is stopped when TEST_MODE changes
+     - The test-mode watchdog reports the domain. The change completes when
+       the clock resumes.
+   * - ``bist_rst_n`` in functional mode
+     - ``dom_clk[d]`` keeps following ``func_clk[d]`` without a change.
 
 Boundary scan
 -------------
@@ -1297,6 +1688,58 @@ state described below, which is 0 under EXTEST and CLAMP.
 A PRELOAD scan followed by EXTEST or CLAMP drives the preloaded values from the
 falling edge of ``tck`` in Update-IR.
 
+Pin control timing
+~~~~~~~~~~~~~~~~~~
+
+The pin selects, ``lane_ac_mode`` and the receiver strobe come from flops,
+never from a decode of the instruction or the TAP state, so a pin does not
+glitch while the instruction or the state changes. Each pin output is a
+multiplexer whose select is one such flop, or the LBIST safe state, which is a
+single flop on ``bist_clk``. The isolating instructions are the EXTEST class,
+CLAMP and HIGHZ. An output changes only at the events listed for it, and only
+when the pin table gives it a different value there. "Test-Logic-Reset" below
+means the falling edge of ``tck`` in Test-Logic-Reset entered by TMS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - May change at
+   * - ``pad_out`` select (update stage or ``core_out``)
+     - falling edge of ``tck`` in Update-IR, Test-Logic-Reset
+   * - ``pad_out`` under an isolating instruction
+     - the select's events, falling edge of ``tck`` in Update-DR
+   * - ``pad_oe``
+     - falling edge of ``tck`` in Update-IR, Test-Logic-Reset, falling edge of
+       ``tck`` in Update-DR under the EXTEST class or CLAMP, and without an
+       isolating instruction a change of ``core_oe`` or a rising edge of
+       ``bist_clk`` that changes the LBIST safe state
+   * - ``core_in`` select (update stage or ``pad_in``)
+     - falling edge of ``tck`` in Update-IR, Test-Logic-Reset
+   * - ``core_in`` forced to 0
+     - rising edge of ``bist_clk`` that changes the LBIST safe state
+   * - ``lane_tx_hiz``
+     - falling edge of ``tck`` in Update-IR, Test-Logic-Reset, and without an
+       isolating instruction a rising edge of ``bist_clk`` that changes the
+       LBIST safe state
+   * - ``lane_tx_test_en``
+     - falling edge of ``tck`` in Update-IR, Test-Logic-Reset
+   * - ``lane_ac_mode``
+     - falling edge of ``tck`` in Update-IR, Test-Logic-Reset
+   * - ``lane_rx_init``
+     - rising edge of ``tck`` that enters or leaves Update-DR or Update-IR,
+       falling edge of ``tck`` in Update-IR
+
+``lane_tx_test_data`` changes only at falling edges of ``tck``, as given in
+`AC pulse and train`_.
+
+Asserting ``trst_n`` clears the instruction, the pin controls and every update
+stage at once, without a ``tck`` edge, so the pins take the functional rows of
+the pin table while ``trst_n`` is low. The cleared flops reach the pins in no
+defined order, so for the propagation delay of the reset ``pad_out``,
+``pad_oe``, ``core_in`` and ``lane_tx_test_en`` can show 0 and ``lane_tx_hiz``
+can show 1 before they settle. Releasing ``trst_n`` changes no pin.
+
 AC pulse and train
 ~~~~~~~~~~~~~~~~~~
 
@@ -1360,19 +1803,20 @@ Each reset alone
 ``trst_n``
   The TAP enters Test-Logic-Reset with IDCODE selected, the pins return to the
   states that the pin table gives for no boundary-scan instruction, and the AC
-  outputs go idle. A register access in flight may or may not be applied, at
-  most once. The engine and any run carry on.
+  outputs go idle. A register access in flight is applied once or not at all,
+  and the TAP flushes its responder before its next access. The engine and any
+  run carry on.
 
 ``presetn``
   The APB port resets and ``irq`` reads 0 until STATUS.DONE and IRQ_ENABLE have
-  passed the synchronizer again. A write in flight may or may not be applied, at
-  most once. The engine and any run carry on. No transfer is accepted while
-  ``presetn`` is low.
+  passed the synchronizer again. A write in flight is applied once or not at
+  all, and the port flushes its responder before its next access. The engine
+  and any run carry on. No transfer is accepted while ``presetn`` is low.
 
 ``bist_rst_n``
   Every register returns to its reset value, any run ends without a result,
   ``cut_scan_en`` and ``scan_out`` go low, test mode ends and every clock
   controller returns to functional mode. A ``dom_clk`` runt pulse is possible
   only if the reset lands in test mode, and the core's state is then undefined.
-  Transfers in flight end with an error. No tester input is taken while the
-  engine is in reset.
+  Accesses in flight end as `Resets in mid-access`_ gives. No tester input is
+  taken while the engine is in reset.

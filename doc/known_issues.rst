@@ -45,25 +45,14 @@ Weaknesses
        selected.
      - The timing follows the design's reading of IEEE Std 1149.6 and has not
        been checked against the standard's text, which was not available.
-   * - The pin multiplexers, ``lane_ac_mode`` and ``lane_rx_init`` are decoded
-       combinationally from the registered instruction and TAP state.
-     - They can glitch for an instant when several instruction bits change
-       together, as in most 1149.1 designs.
    * - The AC observe cells sample the test receiver outputs without a
        synchronizer.
      - The receivers must hold their outputs stable around the rising edge of
        ``tck`` in Capture-DR.
-   * - The capture and test-mode handshakes of a clock controller share one
-       watchdog counter.
-     - If a test-mode change is stuck at the same time as a capture, the
-       capture fault can be reported early.
    * - A domain still faulted when a later capture window reaches it is not
        skipped.
      - It blocks the domains after it, and that window ends in
        CAPTURE_TIMEOUT.
-   * - A domain fault outlives leaving test mode.
-     - The withdrawn request's pulses are given on re-entry to test mode,
-       before the next request can rise.
    * - ``clb_sync``'s simulation model draws its extra cycle once per vector,
        not per bit.
      - Multi-bit synchronizers carry only quasi-static values, so a per-bit
@@ -76,19 +65,6 @@ Weaknesses
    * - The unmasked-X half of ``x_sources`` runs only in the four-state
        simulator.
      - Verilator is two-state and cannot carry X.
-   * - A requester reset clears that master's responder in the engine
-       asynchronously.
-     - A ``presetn`` pulse or Test-Logic-Reset that lands within the setup
-       window of the ``bist_clk`` edge at which that master's write is served
-       can apply part of the write. A synchronous clear needs a reset
-       handshake of its own, so that the requester never sees a stale armed
-       state, and is not built.
-   * - A requester's armed synchronizer is cleared asynchronously by
-       ``bist_rst_n`` and feeds the issue and completion logic of several
-       flops.
-     - An engine reset that lands within the setup window of a requester clock
-       edge can leave those flops disagreeing for one cycle, the same kind of
-       hazard as the one the synchronized engine-reset flag removes.
    * - The formal proofs of the access handshake with resets of both sides are
        bounded at 100 steps.
      - The unbounded runs did not finish in 15 minutes. The earlier fault's
@@ -96,10 +72,6 @@ Weaknesses
        is shown by simulation (``review_late_ack``,
        ``review_tap_reset_access``) only. The proofs cover clock ratios up to
        2 (3 for the clock controller).
-   * - The first APB access after an engine reset with a 20 ns tester
-       ``bist_clk`` took 43 to 56 ``pclk`` cycles.
-     - The specification says "about 20" for 400 MHz ``bist_clk`` and gives
-       no bound for a slower one.
    * - Compressed-scan capture with live pins is not tested.
      - The tests load CLAMP so that ``core_in`` stays 0, which the model
        assumes.

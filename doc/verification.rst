@@ -73,8 +73,12 @@ to the model before it is written to the design, because the first shifts come
 before the write completes. Where two masters race, the testbench finds the
 order from the outcome and then gives the model both accesses in that order.
 The model is told the events that it cannot time itself: TEST_ACTIVE seen,
-``bist_done`` risen, a capture timeout, a clock fault, BUSY low after STOP, and
-an engine reset.
+the end of an open change of TEST_MODE, ``bist_done`` risen, a capture timeout,
+a clock fault, BUSY low after STOP, and an engine reset. A change of TEST_MODE
+that leaves test mode shows no status bit when it closes, so the testbench
+writes CTRL with the value it already holds until the write is accepted. Such a
+write changes nothing and is refused exactly while a change is open, and the
+model must agree that one was open for every refusal.
 
 Every clock half period is a multiple of 10 ps. The edges of ``bist_clk`` fall
 on multiples of 10 ps and those of ``func_clk`` on 3 ps past them, so that each
@@ -220,8 +224,11 @@ Tests
        first cycle after it, reset values, no result, and a new run
    * - ``engine_reset_pulse``
      - A one-cycle ``bist_rst_n`` pulse during an APB write and during a TAP
-       write with TCK running and with TCK stopped: error reported, register
-       at its reset value, next access succeeds (DR-4)
+       write with TCK running and with TCK stopped: error reported, or OK for
+       a TAP write that the engine acknowledged before the reset, register at
+       its reset value, next access succeeds (DR-4). With TCK stopped the pulse
+       falls before the next rising edge after the take, so the write may also
+       be served after the reset and stand
    * - ``apb_bist_clk_stopped``
      - APB read and write with ``bist_clk`` stopped end with PSLVERR within 256
        cycles, and the bus recovers when the clock restarts
@@ -263,6 +270,49 @@ Paths between domains are exercised by every LBIST run, and the runs of
 ``dv/tests.list`` cover L = 1, a typical L and L = 4096 with P = 1 in the small
 build, P = 1 and many, every toggle weight, both capture modes, every pulse
 count, and ``func_clk`` faster and slower than ``bist_clk``.
+
+Clock controller unit testbench
+-------------------------------
+
+``dv/unit/clock_controller/tb_clock_controller.sv`` drives one
+``clb_clock_controller`` as the engine would and checks ``dom_clk`` against the
+requests. It runs 24 rounds, each with a new pair of clock periods (nominal,
+``func_clk`` slower than ``bist_clk``, ``bist_clk`` 20 times slower and
+random). At every edge of ``dom_clk`` it checks that the two gate latches are
+not both open and that no phase is shorter than the faster clock's half period,
+in functional mode that ``dom_clk`` equals ``func_clk``, and for every shift
+burst and capture that the pulse count is exact. The watchdog faults are
+checked against the limit of 1024 ``bist_clk`` cycles from their own edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checked
+   * - Engine resets in functional mode
+     - ``dom_clk`` equals ``func_clk`` throughout
+   * - Test sessions of shifts and captures, quick toggles of ``test_mode``,
+       leaving test mode while shifting, engine reset in test mode
+     - exact shift and capture pulse counts, capture pulses at the
+       ``func_clk`` rate, no fault, ``mode_open`` high from the change until
+       the acknowledge
+   * - ``func_clk`` stopped before test mode is entered
+     - test-mode fault after the limit, no acknowledge
+   * - Done stuck high, request withdrawn, capture on a stopped clock resumed
+       before and after the limit
+     - fault timing, slow gate shut while the fault or launch is held, exact
+       pulses once the clock resumes
+   * - ``func_clk`` stopped after the first pulse of a train and resumed after
+       the fault
+     - fault after the limit, acknowledge low and slow gate shut while held,
+       PULSES + 1 pulses in all, acknowledge back after the answer
+   * - A stuck capture and then a stuck change to functional mode
+     - one fault from each watchdog, each at its own limit, ``mode_open``
+       closed by the fault, the request dropped on the way to functional mode,
+       no pulse after re-entry until a new request
+   * - A request withdrawn on a stopped clock and test mode left
+     - no fault, the request never served, no pulse after re-entry until a new
+       request
 
 Assertions
 ----------
@@ -413,15 +463,17 @@ Register-access handshake
 
 ``clb_formal_access`` contains one ``clb_access_requester`` and one
 ``clb_access_responder``, with the engine reset through ``clb_reset_sync`` as
-in ``clb_top``. The responder is reset by the engine reset and the requester's
-reset, combined and passed through a second ``clb_reset_sync`` as in
-``clb_csr``. The requester is wired either as the APB port has it (reset
-through ``clb_reset_sync``, payload held by the master until the access ends,
-time-out that abandons a pending access) or as the TAP has it (raw ``trst_n``
-joined by a registered Test-Logic-Reset flag, no time-out). A serving stub
-serves every valid request at once or one cycle late, as the arbiter does
-when the other master wins, and answers with the write data as read data and
-a free error bit. ``MAX_HALF_PERIOD`` is 2.
+in ``clb_top``. The responder is reset by the engine reset alone and is
+flushed by the requester, as in ``clb_csr``. The requester is wired either as
+the APB port has it (reset through ``clb_reset_sync``, payload held by the
+master until the access ends, time-out that abandons a pending access) or as
+the TAP has it (raw ``trst_n`` joined by a registered Test-Logic-Reset flag, no
+time-out). A serving stub serves every valid request at once or one cycle
+late, as the arbiter does when the other master wins, and answers with the
+write data as read data and a free error bit. ``MAX_HALF_PERIOD`` is 2. In the
+proof the requester's engine-reset flag is not reset in the first step and
+starts free. A set flag only adds a second flush after power-up, which would
+use most of the depth, and the free start value includes it.
 
 One access, chosen by a free input, is tracked. It alone carries a marker in
 the top data bit, so that every execution of it is seen. The properties are
@@ -437,9 +489,12 @@ about that access.
    * - ``never_executed_after_failure``
      - The engine never serves it after the requester has ended it with the
        error of an engine reset.
+   * - ``never_executed_after_flush``
+     - The engine never serves it once the responder has raised its flush
+       acknowledge after a requester reset.
    * - ``payload_as_issued``
-     - The engine sees the payload that was taken, or after a requester reset
-       the same payload as a read.
+     - The engine sees every bit of the payload that was taken, in the cycle
+       it serves the access.
    * - ``completed_executed_once``
      - An access that ends without error, or with the engine's own error, was
        served exactly once.
@@ -447,19 +502,22 @@ about that access.
      - An access that ends without error returns its own read data.
    * - ``progress_bounded``
      - With no reset of either side after the take, the access ends within
-       40 requester cycles.
+       64 requester cycles, which includes the wait for the flushes after
+       power-up.
 
 Clock controller
 ~~~~~~~~~~~~~~~~
 
 ``clb_formal_clock`` contains one ``clb_clock_controller`` with its gate, OR
 and reset wrappers, with ``bist_clk`` and ``func_clk`` made as above and
-``MAX_HALF_PERIOD`` 3. The sequencer side is a set of ``bist_clk`` registers
-that keep the sequencer's rules: test mode changes only while nothing shifts
-or captures, a capture request rises only in acknowledged test mode with done
-low, no fault and no shift, and is held until done rises, and shifting waits
-until request and done are both low. A request withdrawn before done (capture
-time-out, STOP) is not covered. The pulse count is constant.
+``MAX_HALF_PERIOD`` 3. A free input can also stop ``func_clk`` for any number
+of steps, and the watchdogs are shortened to 16 ``bist_clk`` cycles so that
+they fire within the proof's reach. The sequencer side is a set of ``bist_clk``
+registers that keep the engine's rules: test mode changes only while nothing
+shifts or captures and no mode change is open, a capture request rises only in
+acknowledged test mode with done low, no fault and no shift, and is held until
+done rises or the domain is faulted, and shifting waits until the request is
+low and done is low or faulted. The pulse count is constant.
 
 .. list-table::
    :header-rows: 1
@@ -474,16 +532,38 @@ time-out, STOP) is not covered. The pulse count is constant.
    * - ``slow_gate_on_shift``
      - The slow gate's latch holds 1 only while ``shift_en``, latched in the
        same phase, is 1.
+   * - ``slow_gate_with_fast_idle``
+     - The slow gate's latch holds 1 only while the fast side is idle in test
+       mode, so a late or held capture never overlaps shift clocks (same
+       exclusion as above).
+   * - ``pulse_on_request``
+     - The fast side starts a pulse train only for a request raised in the
+       current test mode and not yet served, so a request left over from an
+       earlier test mode, or one already answered, gives no pulse.
+   * - ``fault_holds_ack``
+     - The test acknowledge is low while the domain holds a capture fault.
+   * - ``capture_fault_not_early``
+     - A capture fault is raised only when the request or its fall has been
+       open for at least the watchdog's cycles.
+   * - ``mode_fault_not_early``
+     - A test-mode fault is raised only when the change of ``test_mode`` is at
+       least the watchdog's cycles old.
+   * - ``capture_fault_in_time``
+     - A request whose done has not risen for the watchdog's cycles is
+       reported by then.
 
 Capture scheduler
 ~~~~~~~~~~~~~~~~~
 
 ``clb_formal_sequencer`` contains ``clb_sequencer`` with two domains and one
 channel on a single clock. Every input from the clock controllers and the
-tester is free. The configuration changes only while the sequencer is idle,
-and START comes only while idle, with TEST_ACTIVE set and a valid pattern
-count and chain length, as the register file serves it. A cover run reaches a
-request of the second domain after the first pattern, so the proof is not
+tester is free. The harness serves START and STOP as the register file does.
+START is accepted only while neither the sequencer nor an accepted START is
+busy, with TEST_MODE and TEST_ACTIVE set and a valid pattern count and chain
+length, and both commands reach the sequencer one cycle after they are served.
+The configuration changes only while nothing is busy. Cover runs reach a
+request of the second domain after the first pattern, an LBIST run ended by a
+domain fault, and a compressed-scan run ended by one, so the proof is not
 vacuous.
 
 .. list-table::
@@ -498,6 +578,14 @@ vacuous.
    * - ``request_after_done_low``
      - A request rises only after a cycle with that domain's done low and
        ``shift_en`` low.
+   * - ``scan_enable_in_test_mode``
+     - ``cut_scan_en`` is high only while TEST_ACTIVE is set.
+   * - ``start_when_idle``
+     - The registered START reaches the sequencer only while it is idle.
+   * - ``no_request_after_fault``
+     - No capture request rises after a domain fault until the run has ended.
+   * - ``fault_result_is_fail``
+     - A run with a domain fault never ends with a pass.
 
 Results
 ~~~~~~~
@@ -544,20 +632,20 @@ because ``SYNTHESIS`` is defined. A bounded depth counts proof steps, and in
      - as described above
      - abc pdr
      - unbounded
-     - both hold
-     - 84 s
+     - all eight hold
+     - 404 s
    * - ``sequencer`` ``prove``
      - as described above
      - abc pdr
      - unbounded
-     - all three hold
+     - all seven hold
      - 1 s
    * - ``sequencer`` ``cover``
      - as described above
      - smtbmc yices
      - cover, 40 steps
-     - reached in 12 steps
-     - 1 s
+     - all three reached, in 6, 10 and 13 steps
+     - 2 s
 
 With abc pdr, the tasks with resets of both sides ran for more than 15 minutes
 without a result, so they are bounded like the engine-reset tasks. The bound is
@@ -620,11 +708,17 @@ signatures against the model.
        ``bist_clk`` at 2.5 ns and at 20 ns. Every read must end with PSLVERR or
        return the value. TAP reads are swept likewise, 0 to 140 ns after the
        edge that leaves Update-DR with TCK running and 0 to 60 ns with TCK
-       stopped, and must give status ERROR, or OK with the value (R2-5)
+       stopped, and must give status ERROR, or OK with the value. A pulse
+       before the next rising edge of TCK after the take, which with TCK
+       stopped is every pulse, may also leave the read to be served after the
+       reset, so OK with 0 is accepted there, and the status is captured after
+       the bound of the first access after ``bist_rst_n`` (R2-5)
    * - ``review_reset_tap_write``
      - The TAP sweep of ``review_reset_read`` for writes. The status must be
-       OK or ERROR, the register must read 0 after the reset, so the write was
-       not applied after it, and the next TAP access must succeed (DR-4)
+       OK or ERROR, and the register must read 0 after the reset, so the write
+       was not applied after it, except where the pulse came before the next
+       rising edge of TCK after the take and the write ended OK, where it must
+       read the written value. The next TAP access must succeed (DR-4)
    * - ``review_slow_tester``
      - With a 20 ns ``bist_clk``, the engine reset is released at ten phases
        and the first APB access follows in the next ``pclk`` cycle. A write
@@ -702,6 +796,260 @@ how often each occurred.
        earliest. With ``bist_clk`` held, A was applied in 9 or 10, 7 or 8 and
        2 to 5 of 10 cuts at 2.5, 8 and 20 ns
 
+Register-file races
+-------------------
+
+The tests in ``dv/tb/tb_tests_race.svh`` cover the races of DR-13 and of the
+registered START and STOP between the two masters. Each trial starts a TAP
+write and, a chosen time after the TAP enters Update-DR, an APB write, as in
+``masters_race``. A sweep of 48 trials moves the APB write by 0.5 ns steps from
+0 to 23.5 ns. Both orders of service occur in every sweep, and the outcome
+changes within an engine cycle or two of offset, so the trials near the change
+present both requests in one engine cycle or in neighbouring ones. Which
+access was served first is found from the outcome, and the model then gets both
+accesses in that order and must agree with both responses. A rule of the
+specification that the design broke would make the two responses disagree with
+every order, which the model reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``race_mode_start``
+     - CTRL = 0 (TEST_MODE cleared) from one master and START from the other,
+       for each assignment of the two writes to the masters. Exactly one of the
+       two is accepted. If the CTRL write wins, START is refused with
+       CONFIG_ERROR, ``cut_scan_en`` stays low and no ``dom_clk`` pulse comes
+       from ``bist_clk`` for 64 cycles after both writes, and ``cut_test_mode``
+       falls. If START wins, the CTRL write is refused as busy and TEST_MODE
+       stays set. A run against the model follows the sweeps (DR-13)
+   * - ``race_mode_sequence``
+     - Domain 1 at a 100 ns period. TEST_MODE = 1, then at once TEST_MODE = 0,
+       TEST_MODE = 1 again and START from the APB, then a read of STATUS. The
+       three writes are refused, and TEST_ACTIVE still reads 0 in the read,
+       which shows that the entry was still open. The same for leaving test
+       mode, where no functional ``dom_clk`` pulse of domain 1 may come before
+       the last APB write completes, which shows that the change was still
+       open. The first write comes from the APB and then from the TAP, with the
+       APB following the TAP's Update-DR by 60 ns. The test waits for each
+       change to close and ends with a run against the model (DR-13)
+   * - ``race_start_command``
+     - START from one master against START or STOP from the other, for each
+       assignment. For two STARTs exactly one is accepted and the other is
+       refused without CONFIG_ERROR. For START and STOP both are accepted. If
+       BUSY is clear after both, the STOP followed the START, the run has no
+       result and its ``bist_clk`` pulses must equal the shifts of the
+       ``cut_scan_en`` cycles after the load, fill and settle cycles.
+       Otherwise the STOP came first and the run goes on. The sweeps with STOP
+       must include a run that ended with ``cut_scan_en`` high for one cycle,
+       which is the run of a STOP served in the cycle after START
+
+The counts of each order and the lengths of the runs ended by STOP are
+printed. In the simulator with the seeds of ``dv/tests.list``, every sweep
+reached both orders, with 19 to 29 trials in each, and the runs ended by STOP
+had ``cut_scan_en`` high for 1 to 6 cycles, for one cycle in 5 to 14 trials of
+each sweep.
+
+Two more tests in ``dv/tb/tb_tests_fault.svh`` cover DR-14. Domains d and
+d + 1 capture in SEQUENTIAL mode with 4 and 2 pulses, and ``func_clk[d]`` stops
+in a capture window, with a window of 2000 cycles that outlasts the capture
+watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``capture_fault_lbist``
+     - The clock stops at the fall of ``cut_scan_en`` before the request, and
+       in a second run after two of the four pulses. The run must end with DONE
+       and FAIL, CLOCK_ERROR and the domain's DOMAIN_FAULT bit, and no
+       CAPTURE_TIMEOUT, and domain d + 1 must not pulse. TEST_ACTIVE must read
+       0 and START must be refused while the fault is held. When the clock
+       resumes, the domain must give the rest of its pulses, 4 in all, from
+       ``func_clk`` alone, and TEST_ACTIVE must return. A run against the model
+       follows
+   * - ``capture_fault_cs``
+     - Two loads of a compressed-scan run, then the clock stops after two
+       pulses of the third load's capture. The run must end as if STOP had been
+       written, with no result, and the rest as in ``capture_fault_lbist``. A
+       new compressed-scan run must then match the model
+
+Every ``dom_clk`` pulse is checked throughout to come whole from one of its
+two clocks.
+
+On the register file before the rules of DR-13, ``race_mode_start`` failed in
+the small build: with TEST_MODE = 0 from the TAP and START from the APB, both
+writes were accepted at several offsets from 10 to 17 ns, and ``cut_scan_en``
+then went high with TEST_MODE clear. ``race_mode_sequence`` failed there too,
+with every CTRL write of the sequence accepted.
+
+Reset and clock-fault tests
+---------------------------
+
+The tests in ``dv/tb/tb_tests_resets.svh`` cover the cases of the review of
+the revised architecture (DR-11, DR-12, DR-14 and DR-15). They were written
+from the interface specification, the package constants and the ports of the
+top. The access tests write and check their own register values against the
+specification and do not pass their accesses to the model. The clock-fault
+tests check their runs against the model.
+
+Every listed run covers one whole sweep. ``+slices=N`` and ``+sweep=K`` can
+split a sweep over several runs, each of which then takes the points p with
+p mod N equal to K, so that it still spans the whole window. ``+bist_mhz`` sets
+``bist_clk`` to 400 or 50 MHz. The access tests run the functional clocks at 50 MHz, because they play
+no part there and at 1 GHz they take most of the simulation time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``reset_write_cut``
+     - SEED_LO holds a random value and a write of its complement (every bit
+       flips) is cut by the reset of its own master (``+source``). For
+       ``presetn`` the pulse starts 0 to two cycles past the measured write
+       latency after PSEL, in steps of 0.5 ns (1.25 ns at 50 MHz), and spans one
+       or two rising edges of ``pclk``. For ``trst`` a 3 ns pulse lands 0 to
+       4 TCK plus 6 ``bist_clk`` periods after the edge that enters Update-DR,
+       in 48 points. For ``tms`` five TMS-high clocks follow Update-DR. At
+       400 MHz ``bist_clk`` is held from before Update-DR and restarted at 40
+       points up to 3 TCK plus 6 ``bist_clk`` periods after it. At 50 MHz every
+       other point delays the first of the five clocks by 0 to 8 ``bist_clk``
+       periods instead, and the points between hold ``bist_clk`` and restart
+       it 0 to 4 periods after Update-DR. The same master then at once writes SEED_HI or, at every other
+       pair of points, writes START to a configured LBIST run. That access must
+       end without error, and after START, STATUS.BUSY must read 1. SEED_LO
+       must read the old or the new value whole, the new value if the cut write
+       completed, and SEED_HI must hold what was last written to it. A third
+       value is then written to SEED_LO and must still stand, with SEED_HI, a
+       few hundred ``pclk`` cycles later, so no write was applied twice or late
+       (DR-11)
+   * - ``reset_read_ack``
+     - SEED_HI holds a nonzero value. For the APB the read latency is measured,
+       and a ``bist_rst_n`` pulse of 1 ns or one ``bist_clk`` period starts
+       from six cycles before the shortest latency to one after the longest,
+       in 1 ns steps. The read must end with PSLVERR or return the value, and
+       the next read must end without error and return 0. For the TAP a pulse
+       of one ``bist_clk`` period lands at 48 points from the edge that leaves
+       Update-DR to 20 ns past 4 TCK plus 6 ``bist_clk`` periods after it. The
+       captured status must be ERROR, or OK with the value, and the next TAP
+       read must give OK with 0. A pulse that starts before the take, or before
+       the next rising edge of the master's clock after it, may also give a
+       read served after the reset, which returns 0 without error, as the
+       outcome table of the specification allows. The TAP then waits for the
+       bound of the first access after ``bist_rst_n`` before it captures
+       (DR-12)
+   * - ``reset_first_access``
+     - The first access after a reset is started as early as the host can.
+       For ``presetn`` and ``bist_rst_n`` PSEL rises in the first ``pclk``
+       cycle after the release, 8 times at random phases of ``bist_clk``,
+       alternating a write and a read. PREADY must come without error by cycle
+       21 after ``presetn`` and by cycle 31 after ``bist_rst_n``, the bounds of
+       the specification at 250 and 400 MHz. For Test-Logic-Reset by ``trst_n``
+       and by TMS the host loads REG_ACCESS and scans a write at once, and the
+       IR scan outlasts the flush, so the normal bound of 4 TCK and 6
+       ``bist_clk`` periods applies. For ``bist_rst_n`` the write waits in
+       Pause-DR across the reset and Update-DR follows in the next TCK cycle,
+       and the bound is 22 TCK and 14 ``bist_clk`` periods (24 Run-Test/Idle
+       cycles). The status is captured after 1, 2 and more Run-Test/Idle cycles
+       until it is OK, which is printed, and then twice at the bound, where it
+       must be OK (DR-15)
+   * - ``clock_fault_lbist``
+     - The faulted domain (``+fault_domain``, default 1) is the lowest enabled
+       domain and captures with 4 pulses, so its request rises as the window
+       opens. Its ``func_clk`` stops ``+stop_at`` ps into the second capture
+       window. The run must end with DONE, FAIL, CLOCK_ERROR and that
+       domain's DOMAIN_FAULT bit, with CAPTURE_TIMEOUT set only when the
+       window is shorter than the watchdog (``+long_window`` gives a window of
+       2000 cycles), and TEST_ACTIVE clear. START from the TAP is refused with
+       CONFIG_ERROR. START is then retried from the APB while the clock
+       resumes ``+resume`` ns into the retries, every refusal must agree with
+       the model, and the run that is accepted must match the model in every
+       capture window and in its signature (DR-14)
+   * - ``clock_fault_cs``
+     - The same fault in compressed scan, with a window of 2000 cycles and the
+       domains above the faulted one enabled. The mode must end as after STOP
+       (BUSY, DONE, PASS and FAIL clear, ``cut_scan_en`` low) with CLOCK_ERROR
+       and the DOMAIN_FAULT bit and without CAPTURE_TIMEOUT, and START must be
+       refused while the clock is stopped. The clock resumes ``+resume``
+       ``bist_clk`` cycles after it stopped, where a later domain would
+       capture once the watchdog had given up. No later domain may pulse from
+       its ``func_clk``, and the faulted domain must give exactly its 4 pulses
+       in all. TEST_ACTIVE must return, no domain may pulse for 50 ``pclk``
+       cycles, and a new compressed-scan run must match the model (DR-14)
+   * - ``clock_fault_mode``
+     - The LBIST fault above, then TEST_MODE cleared while the clock is still
+       stopped. TEST_ACTIVE must read 0 at once, a CTRL write must be refused
+       while the change is open, and the stuck mode change must be reported
+       1008 to 1088 ``bist_clk`` cycles after the write completed, so it was
+       not reported early by the capture watchdog. Neither watchdog may report
+       again in the next 1088 cycles. Test mode is then entered again, with the
+       clock resumed before (``+resume=before``) or after (``+resume=after``)
+       that write. From the STATUS read that shows TEST_ACTIVE until 150
+       ``pclk`` cycles later no domain may pulse from its ``func_clk``, and an
+       LBIST run must then match the model (DR-14)
+
+Every ``dom_clk`` edge in these tests is also checked by the monitor of DR-1,
+which fails an edge that matches neither or both of its clocks and a pulse
+that is shorter or longer than its source clock's.
+
+``capture_fault_lbist`` and ``capture_fault_cs`` in ``dv/tb/tb_tests_fault.svh``
+cover the same DR-14 faults with the stop counted in capture pulses and one
+other domain enabled.
+
+Reset and clock-fault results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 39 runs of these tests in ``dv/tests.list`` pass in the four-state
+simulator on the design with the flush handshake, the clock controller's two
+watchdogs and the run end on a domain fault. The sweeps of ``reset_write_cut``
+and ``reset_read_ack`` also passed whole in both builds with seeds 21 and 22,
+and the clock-fault tests with ``+stop_at`` from 0 to 8 ns and several
+``+resume`` values in both builds. RESULTS_VERILATOR
+
+A sweep only shows something if it reaches both outcomes, so the tests print
+how often each occurred. The figures below are from the runs of
+``dv/tests.list`` in the four-state simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Outcomes and measurements
+   * - ``reset_write_cut``, ``presetn``
+     - The new value stood in 61 of 80 and 77 of 104 points at 400 MHz and in
+       71 or 72 of 131 at 50 MHz, the old value in the rest
+   * - ``reset_write_cut``, ``trst``
+     - The new value stood in 40 or 41 of 48 points at each clock
+   * - ``reset_write_cut``, ``tms``
+     - The new value stood in 26 or 27 of 40 points at 400 MHz and in 38 or
+       39 of 40 at 50 MHz
+   * - ``reset_read_ack``
+     - 7 to 35 reads per run ended with an error and the rest returned the
+       value
+   * - ``reset_first_access``
+     - At 250 and 400 MHz with ``+clb_sync_random``, the first APB access took
+       15 to 18 ``pclk`` cycles after ``presetn`` (bound 21) and 21 to 26 after
+       ``bist_rst_n`` (bound 31). The first TAP write was complete after 2 or
+       3 Run-Test/Idle cycles after Test-Logic-Reset (bound 6) and after 13 to
+       16 after ``bist_rst_n`` (bound 24)
+   * - ``clock_fault_lbist``
+     - 1 to 27 STARTs were refused before the clock resumed and the fault was
+       released
+   * - ``clock_fault_mode``
+     - The stuck mode change was reported 1031 to 1037 ``bist_clk`` cycles
+       after its write completed
+
+On the design before these fixes (the clock controller with one watchdog and
+no run end on a domain fault), ``clock_fault_lbist``, ``clock_fault_cs`` and
+``clock_fault_mode`` failed: TEST_ACTIVE read 1 while the faulted domain's
+handshake was open, compressed scan stayed busy after the fault, and a window
+longer than the watchdog still set CAPTURE_TIMEOUT. The access tests passed
+on the design before the flush handshake as well, so they have not been shown
+to find the faults of DR-11 and DR-12 in a design that has them.
+
 Compressed-scan tests
 ---------------------
 
@@ -748,7 +1096,10 @@ early rise.
      - One code per pattern (MASK_ONE, OBSERVE_ONE, MASK_ALL, NONE), with an X
        source on a chain that most codes mask and a second one masked by its
        MASK bit. Every unload whose code masks the X source must be known in
-       every cycle (four-state simulator only).
+       as many cycles as the model predicts (four-state simulator only). A
+       capture can carry the X into the chain below the source, whose capture
+       reads it, so a masked source does not always give a fully known
+       unload.
    * - ``cs_init_cycles``
      - START refused with CONFIG_ERROR one below the mask code's cycle count.
        Loads at the minimum (2 large, 3 small) and at 200, a pin that falls
@@ -781,9 +1132,10 @@ Decompressor equations
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``dv/py/check_decompressor.py`` runs in ``make test``. It builds the equations
-of a load over GF(2) from the datapath section of the specification, without
-the model. The equations cover the ring generator with its injectors, the hold
-register with low-toggle off and the phase shifter table in
+of a load over GF(2) from the decompressor equations of the specification,
+without the model. The equations cover the ring generator with the connections
+and injector stages of ``dv/model/clb_ring_table.h``, the hold register with
+low-toggle off and the phase shifter table in
 ``dv/model/clb_phase_shifter_table.h``. For ``clb_small`` with I = 3 and 24
 shifts it reports these ranks.
 
@@ -822,8 +1174,76 @@ Results
    * - The same entries in Verilator
      - All pass
    * - ``check_decompressor.py``, seed 1
-     - Passes. 7 of 18 random cubes have a solution, and each of the other 11
+     - Passes. 9 of 18 random cubes have a solution, and each of the other 9
        is inconsistent in the equations
    * - Model self-test
      - Passes, with the checks of a load shorter than the init cycles and of
        a capture on a stopped domain
+
+Reference model and independent checks
+---------------------------------------
+
+The C model in ``dv/model`` steps the ring generator as the specification
+gives it, every stage taking its predecessor and each destination also its
+source, from the connection list and the injector stages of
+``dv/model/clb_ring_table.h``. Its encoder runs the same step on linear forms
+over the channel bits. Its register file serves START and STOP as single
+accesses, so the registered commands change only the timing it reports:
+T = 6 + S + P(L + 2S + W) + L for RUN_CYCLES. It refuses START unless both
+CTRL.TEST_MODE and TEST_ACTIVE are set, clears TEST_ACTIVE on the write that
+clears TEST_MODE, and refuses a CTRL write with byte 0 strobed from a write
+that changed TEST_MODE until it is told that every domain has acknowledged, or
+that a domain has been reported by its watchdog. A stopped domain that a
+capture reaches ends an LBIST run with DONE and FAIL and a compressed-scan run
+as STOP.
+
+``model_selftest`` checks the ring step bit by bit against the specification's
+equations with the connections typed in from its table, that the generated
+header holds that table and the injector formula, that stage 0 of the
+free-running ring obeys the recurrence of the ring polynomial, and that the
+ring generator and the MISR have period 2^64 - 1. It also runs an independent
+LBIST computation against the model's signature, checks the rules of CTRL and
+test mode above, and checks the encoder against ranks measured on the model's
+own loads.
+
+``dv/py/check_galois.py`` builds the transition matrix A of the ring generator
+from the C header, after checking that the SystemVerilog package holds the same
+list, and checks these properties with the galois package:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result (``make test``, ``python/galois``)
+   * - Characteristic polynomial of A
+     - x^64 + x^55 + x^36 + x^26 + x^20 + x^10 + 1, primitive of degree 64
+   * - Fan-out, no stage driving more than one connection besides its successor
+     - holds, sources 3, 5, 7, 11 and 13
+   * - One XOR in front of any stage, no stage with both a connection and an
+       injector, injector stages by the specification's formula
+     - holds in both builds
+   * - A destination strictly inside every hold group
+     - 14, 26, 38, and 50 and 63
+   * - Longest connection
+     - 27 of 64 stages
+   * - Minimum phase separation, ``clb_large``
+     - 88,568,332,018,364 cycles (at least 4,111)
+   * - Minimum phase separation, ``clb_small``
+     - 358,776,460,562,867 cycles (at least 4,111)
+   * - Characteristic polynomial of the MISR
+     - x^64 + x^51 + x^35 + x^19 + x^14 + x^11 + 1, primitive
+   * - Ring steps with injection (200 per build) and MISR signatures (8 streams
+       per build) against the model
+     - match
+
+The phases are discrete logarithms in GF(2^64) computed by Pohlig-Hellman from
+the Krylov basis of stage 0 under A. Every phase is confirmed as a power of the
+primitive element, one against the galois package's own logarithm, and four
+outputs of each build by raising A to the phase and comparing stage 0 with the
+output's taps.
+
+``dv/py/check_kyupy.py`` synthesizes the testbench core's capture function
+(``dv/tests/cases/core_capture.v``) to a gate netlist, simulates it with kyupy
+for 512 random states in two configurations and compares every captured bit
+with the model's capture function. It does not involve the ring generator.
+

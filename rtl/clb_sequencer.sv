@@ -74,17 +74,40 @@ module clb_sequencer
   end
 
   // configuration terms
+  // The compares are registered, which keeps them out of the next-phase logic. The
+  // configuration cannot change from the cycle in which the register file serves START, one
+  // cycle before the sequencer takes it, until the run ends.
   logic   lbist;
   logic   settle_zero;
   logic   window_zero;
+  logic   chain_one;
+  logic   settle_one;
+  logic   window_one;
+  logic   init_one;
   count_t chain_length;
   count_t settle_length;
   count_t window_length;
   count_t init_length;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_zero <= 1'b1;
+      window_zero <= 1'b1;
+      chain_one   <= 1'b0;
+      settle_one  <= 1'b0;
+      window_one  <= 1'b0;
+      init_one    <= 1'b0;
+    end else begin
+      settle_zero <= cfg.se_settle == '0;
+      window_zero <= cfg.capture_window == '0;
+      chain_one   <= cfg.chain_length == CHAIN_LENGTH_WIDTH'(1);
+      settle_one  <= cfg.se_settle == SE_SETTLE_WIDTH'(1);
+      window_one  <= cfg.capture_window == CAPTURE_WINDOW_WIDTH'(1);
+      init_one    <= cfg.init_cycles == INIT_CYCLES_WIDTH'(1);
+    end
+  end
+
   assign lbist         = cfg.mode == MODE_LBIST;
-  assign settle_zero   = cfg.se_settle == '0;
-  assign window_zero   = cfg.capture_window == '0;
   assign chain_length  = cfg.chain_length;
   assign settle_length = count_t'(cfg.se_settle);
   assign window_length = count_t'(cfg.capture_window);
@@ -124,6 +147,17 @@ module clb_sequencer
   assign open     = request_q | (seen_q & capture_done & ~done_fault);
   assign open_any = |open;
 
+  // one-hot copies of the datapath phases, set with phase_q
+  logic   shift_phase_q;
+  logic   scan_phase_q;
+  logic   init_phase_q;
+  logic   wait_phase_q;
+
+  // the same phases combined with the pin, registered with it
+  logic   scanning_q;
+  logic   init_first_q;
+  logic   load_end_q;
+
   // effective phase
   // The registered pin decides the cycle it is seen in: a low pin during a scan load is
   // already the first capture cycle, and a high pin while waiting is already init cycle 0.
@@ -134,8 +168,8 @@ module clb_sequencer
 
   assign capture_entry = !settle_zero ? PHASE_SETTLE_LOW :
       !window_zero ? PHASE_CAPTURE : PHASE_WAIT;
-  assign init_first = (phase_q == PHASE_WAIT) && scan_en_q;
-  assign load_end = (phase_q == PHASE_SCAN) && !scan_en_q;
+  assign init_first = init_first_q;
+  assign load_end = load_end_q;
 
   always_comb begin
     phase = phase_q;
@@ -160,12 +194,18 @@ module clb_sequencer
   logic   hold_count;
   logic   window_end;
   logic   stop_now;
+  logic   fault_now;
+  logic   stoppable;
   logic   timeout_now;
   logic   overrun_now;
   logic   done_now;
 
-  assign stop_now = cmd_stop && (phase != PHASE_IDLE) && (phase != PHASE_COMPARE) &&
-      (phase != PHASE_DRAIN);
+  // A domain fault ends the run like STOP, and in LBIST mode with a fail once the open
+  // handshakes have closed, so a late capture of that domain never meets another domain's
+  // pulses.
+  assign stoppable = (phase != PHASE_IDLE) && (phase != PHASE_COMPARE) && (phase != PHASE_DRAIN);
+  assign stop_now  = cmd_stop && stoppable;
+  assign fault_now = (done_fault != '0) && stoppable;
 
   always_comb begin
     phase_next = phase;
@@ -249,9 +289,12 @@ module clb_sequencer
     // an empty capture sequence ends its window in the cycle the pin is seen low
     if (load_end && settle_zero && window_zero) window_end = 1'b1;
 
-    if (stop_now) begin
+    if (stop_now || (fault_now && !lbist)) begin
       window_end = 1'b0;
       phase_next = open_any ? PHASE_DRAIN : PHASE_IDLE;
+    end else if (fault_now) begin
+      window_end = 1'b0;
+      phase_next = PHASE_DRAIN;
     end else if (window_end && ((pending_q != '0) || open_any)) begin
       phase_next = PHASE_DRAIN;
     end
@@ -285,7 +328,20 @@ module clb_sequencer
     endcase
   end
 
-  assign length_one = length_next == count_t'(1);
+  always_comb begin
+    case (phase_next)
+      PHASE_SHIFT: length_one = chain_one;
+      PHASE_LEAD_SETTLE, PHASE_SETTLE_LOW, PHASE_SETTLE_HIGH: length_one = settle_one;
+      PHASE_CAPTURE: length_one = window_one;
+      PHASE_WAIT, PHASE_INIT: length_one = init_one;
+      PHASE_SCAN: begin
+        if (!settle_zero) length_one = settle_one;
+        else if (!window_zero) length_one = window_one;
+        else length_one = init_one;
+      end
+      default: length_one = 1'b1;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,7 +365,7 @@ module clb_sequencer
       end
 
       if (phase == PHASE_IDLE) result_pending_q <= 1'b0;
-      else if (timeout_now) result_pending_q <= 1'b1;
+      else if (timeout_now || (fault_now && lbist && !stop_now)) result_pending_q <= 1'b1;
     end
   end
 
@@ -337,7 +393,8 @@ module clb_sequencer
   // Domains are requested one at a time in both orders, each handshake closing before the
   // next request, so SEQUENTIAL and ROTATE differ only in the set a window starts with.
   assign candidate = lowest_set(pending_q);
-  assign raise_allowed = (phase == PHASE_CAPTURE) && !last_q && !cmd_stop && !open_any;
+  assign raise_allowed = (phase == PHASE_CAPTURE) && !last_q && !cmd_stop && !open_any &&
+      (done_fault == '0);
   assign raise = candidate & ~capture_done & ~done_fault & fast_idle & {NUM_DOMAINS{raise_allowed}};
 
   always_comb begin
@@ -387,7 +444,8 @@ module clb_sequencer
       if (cmd_start) pattern_index_q <= '0;
       else if (window_end) pattern_index_q <= pattern_index_q + 1'b1;
 
-      if (cmd_start) run_cycles_q <= DATA_WIDTH'(1);
+      // the register file served START in the cycle before
+      if (cmd_start) run_cycles_q <= DATA_WIDTH'(2);
       else if (busy_q) run_cycles_q <= run_cycles_q + 1'b1;
 
       timeout_set_q <= timeout_now;
@@ -407,51 +465,84 @@ module clb_sequencer
   end
 
   // clock controller levels
+  // A faulted domain keeps TEST_ACTIVE clear until its handshake has closed, and a cleared
+  // TEST_MODE clears it at once rather than after the acknowledges fall.
+  logic acknowledged_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      test_active   <= 1'b0;
-      cut_test_mode <= 1'b0;
+      acknowledged_q <= 1'b0;
+      cut_test_mode  <= 1'b0;
     end else begin
-      test_active   <= &test_ack;
-      cut_test_mode <= cfg.test_mode;
+      acknowledged_q <= &(test_ack & ~done_fault);
+      cut_test_mode  <= cfg.test_mode;
     end
   end
 
+  assign test_active = acknowledged_q && cfg.test_mode;
+
   // scan enables
+  logic scan_phase;
+
   always_comb begin
     case (phase)
       PHASE_LOAD, PHASE_FILL, PHASE_LEAD_SETTLE, PHASE_SHIFT, PHASE_SETTLE_HIGH, PHASE_WAIT,
           PHASE_INIT, PHASE_SCAN:
-      cut_scan_en = 1'b1;
-      default: cut_scan_en = 1'b0;
+      scan_phase = 1'b1;
+      default: scan_phase = 1'b0;
     endcase
   end
 
-  assign shift_en = (phase == PHASE_SHIFT) || (phase == PHASE_SCAN);
+  assign cut_scan_en = scan_phase && test_active;
 
-  // datapath strobes
+  // datapath phases
+  // The phases that strobe the 64-bit datapath registers are also held one-hot in flops, so
+  // that no phase decode sits in front of those enables.
+  logic scanning;
   logic init_rest;
 
-  assign init_rest = (phase == PHASE_INIT) && !init_first;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_phase_q <= 1'b0;
+      scan_phase_q  <= 1'b0;
+      init_phase_q  <= 1'b0;
+      wait_phase_q  <= 1'b0;
+      scanning_q    <= 1'b0;
+      init_first_q  <= 1'b0;
+      load_end_q    <= 1'b0;
+    end else begin
+      shift_phase_q <= phase_next == PHASE_SHIFT;
+      scan_phase_q  <= phase_next == PHASE_SCAN;
+      init_phase_q  <= phase_next == PHASE_INIT;
+      wait_phase_q  <= phase_next == PHASE_WAIT;
+      scanning_q    <= (phase_next == PHASE_SCAN) && scan_en;
+      init_first_q  <= (phase_next == PHASE_WAIT) && scan_en;
+      load_end_q    <= (phase_next == PHASE_SCAN) && !scan_en;
+    end
+  end
+
+  assign scanning  = scanning_q;
+  assign init_rest = init_phase_q;
+  assign shift_en  = shift_phase_q || scanning;
 
   always_comb begin
     dp_ctrl                = '0;
     dp_ctrl.ring_load      = phase == PHASE_LOAD;
     dp_ctrl.ring_clear     = init_first;
     dp_ctrl.ring_advance   = shift_en || init_rest;
-    dp_ctrl.ring_inject    = (phase == PHASE_INIT) || (phase == PHASE_SCAN);
+    dp_ctrl.ring_inject    = init_first || init_phase_q || scanning;
     dp_ctrl.hold_clear     = init_first;
     dp_ctrl.hold_fill      = (phase == PHASE_FILL) || init_rest;
     dp_ctrl.hold_update    = shift_en;
     dp_ctrl.toggle_load    = (phase == PHASE_LOAD) || init_first;
     dp_ctrl.toggle_advance = shift_en;
-    dp_ctrl.code_shift     = phase == PHASE_INIT;
+    dp_ctrl.code_shift     = init_first || init_phase_q;
     dp_ctrl.code_commit    = load_end;
     dp_ctrl.code_mask_all  = started_q && !lbist;
     dp_ctrl.code_none      = phase == PHASE_LOAD;
     dp_ctrl.misr_clear     = phase == PHASE_LOAD;
-    dp_ctrl.compact_valid  = (phase == PHASE_SHIFT) && !first_q;
-    dp_ctrl.scan_out_valid = phase == PHASE_SCAN;
+    dp_ctrl.compact_valid  = shift_phase_q && !first_q;
+    dp_ctrl.scan_out_valid = scanning;
   end
 
 `ifndef SYNTHESIS
@@ -472,6 +563,22 @@ module clb_sequencer
 
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_start |-> !busy_q);
+
+  config_settled_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_start |-> $stable(cfg));
+
+  phase_flags_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_phase_q == (phase_q == PHASE_SHIFT) && scan_phase_q == (phase_q == PHASE_SCAN) &&
+      init_phase_q == (phase_q == PHASE_INIT) && wait_phase_q == (phase_q == PHASE_WAIT));
+
+  pin_phases_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scanning_q == (scan_phase_q && scan_en_q) && init_first_q == (wait_phase_q && scan_en_q) &&
+      load_end_q == (scan_phase_q && !scan_en_q));
+
+  config_static_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> $stable(cfg));
 
   init_covers_code :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -497,6 +604,20 @@ module clb_sequencer
 
   busy_while_open :
   assert property (@(posedge clk) disable iff (!rst_n) open_any |-> busy_q);
+
+  scan_enable_in_test_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_scan_en |-> test_active);
+
+  no_request_on_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) done_fault != '0 |-> raise == '0);
+
+  fault_ends_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_now |=> (phase_q == PHASE_DRAIN) || (phase_q == PHASE_IDLE));
+
+  fault_without_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_now && lbist && !stop_now |=> result_pending_q);
 
   compacted_unload_length :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -552,7 +673,9 @@ module clb_sequencer
   logic            capture_start;
   logic            in_sequence;
   logic            after_sequence_q;
+  logic            ended;
 
+  assign ended = cmd_stop || timeout_now || (done_fault != '0);
   assign sequence_length = SEQUENCE_WIDTH'(cfg.se_settle) + SEQUENCE_WIDTH'(cfg.se_settle) +
       SEQUENCE_WIDTH'(cfg.capture_window);
   assign capture_start = !lbist && load_step_q && !scan_en_q && !dp_ctrl.code_shift;
@@ -564,10 +687,10 @@ module clb_sequencer
       sequence_left_q  <= '0;
       after_sequence_q <= 1'b0;
     end else begin
-      load_step_q      <= (dp_ctrl.code_shift || dp_ctrl.scan_out_valid) && !cmd_stop;
-      after_sequence_q <= in_sequence && !cmd_stop && !timeout_now;
+      load_step_q      <= (dp_ctrl.code_shift || dp_ctrl.scan_out_valid) && !ended;
+      after_sequence_q <= in_sequence && !ended;
 
-      if (cmd_stop || timeout_now) sequence_left_q <= '0;
+      if (ended) sequence_left_q <= '0;
       else if (capture_start && (sequence_length != '0)) sequence_left_q <= sequence_length - 1'b1;
       else if (sequence_left_q != '0) sequence_left_q <= sequence_left_q - 1'b1;
     end
