@@ -111,3 +111,86 @@ Netlist checks
 The equivalence checks compare registers freely and do not look for glitches
 on clocks and resets, because the block has several clocks. The gate-level
 runs use the typical-corner cell models without timing.
+
+Results
+-------
+
+These figures were measured on the RTL of commit a28f446 (the design units
+merged). Slacks are in picoseconds, areas in square micrometres.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``clb_large``
+     - ``clb_small``
+     - Target
+     - Make target
+   * - Cells after synthesis
+     - 11,533
+     - 6,092
+     - at most 12,000 and 6,000
+     - ``make synth``
+   * - Worst ``bist_clk`` setup slack at synthesis
+     - 611.5
+     - 639.4
+     - at least 375 (15 percent)
+     - ``make synth``
+   * - Synthesized netlist equivalent to the RTL
+     - yes
+     - yes
+     - yes
+     - ``make synth-equiv``
+   * - Control outputs known after reset from an unknown state
+     - yes
+     - yes
+     - yes
+     - ``make synth-gate-sim``
+   * - Top-level test ``lbist`` on the synthesized netlist
+     - passed
+     - passed
+     - passed
+     - ``make synth-gate-test``
+   * - Cells after layout, without fill and tap cells
+     - 13,799
+     - 7,381
+     - none
+     - ``make pnr``
+   * - Cell area after layout
+     - 1,955.1
+     - 1,047.4
+     - none
+     - ``make pnr``
+   * - Nets routed
+     - 14,512 of 14,512
+     - 7,638 of 7,638
+     - all
+     - ``make pnr``
+   * - Router DRC violations
+     - 0
+     - 0
+     - 0
+     - ``make pnr``
+   * - Worst setup slack, WC and BC
+     - 639.07 and 830.81
+     - 640.42 and 830.32
+     - not negative
+     - ``make pnr``
+   * - Worst hold slack, WC and BC
+     - 66.21 and 29.52
+     - 53.40 and 24.85
+     - not negative
+     - ``make pnr``
+   * - Routed netlist equivalent to the RTL
+     - yes
+     - yes
+     - yes
+     - ``make pnr-equiv``
+
+Each build took about two minutes of layout on four cores. The small build
+misses its cell target. With the platform's cells and no clock gating the
+same RTL gives 6,426 cells, and with the half-drive gates alone 6,339.
+
+The other top-level tests were not run on the netlists, and the routed
+netlists were not simulated. Timing was not checked at the typical corner,
+and the GDS was not checked by a separate DRC or LVS run.
