@@ -21,16 +21,14 @@ Missed targets
    * - Target
      - Best figure and reason
    * - Area of the small build, at most 6,000 cells after synthesis
-     - 6,076 cells (``make synth``). Two attempts cut it from 6,445 (the APB
-       requester and port, then the mask decode). About 40 percent of the cells
-       are inverters, because every flop of the kit has an inverted output and
-       synthesis keeps every register's polarity for the equivalence check.
-       The large build meets its target.
-   * - Sign-off of a release (``make pnr``)
-     - Not built. Place and route, hold timing, the fast corner, the
-       equivalence check of the routed netlists and a top-level test on the
-       synthesized netlist have not been run. ``make synth`` gives setup
-       timing at the slow corner only, all clocks met.
+     - 6,092 cells (``make synth``). The third attempt lets synthesis use the
+       kit's half-drive gates, most of them inverting, which absorb the
+       inverter behind each flop's inverted output, and gates the clocks of
+       enables shared by four or more bits in place of their multiplexers. On
+       the same RTL the platform's cells without gating give 6,426. Storing
+       registers inverted saved one cell, because no inverting multiplexer was
+       allowed. The RTL has grown by about 80 registers since 6,076 was
+       measured. The large build meets its target.
 
 Weaknesses
 ----------
@@ -41,6 +39,28 @@ Weaknesses
 
    * - Weakness
      - Reason or consequence
+   * - The ``dom_clk`` outputs have no port delay.
+     - They carry clocks, so the insertion delay from ``bist_clk`` or
+       ``func_clk`` through the clock gates and the OR cell is not bounded by
+       a constraint.
+   * - The equivalence checks of the netlists do not look for glitches on
+       clocks and resets or check clock crossings.
+     - The block has several clocks, which the checker handles only with that
+       rule off. The clock gates that synthesis adds to the small build are
+       therefore checked for function, and by the gate-level runs, but not for
+       glitches.
+   * - The netlists run one top-level test, without timing.
+     - ``make synth-gate-test`` runs ``lbist`` on the synthesized netlists
+       with the typical-corner cell models and no delays. The routed netlists
+       are not simulated.
+   * - The layout's DRC is the router's own.
+     - The merged GDS of ``make pnr`` is not checked by a separate DRC or LVS
+       run.
+   * - At the BC corner the fast library's XOR2 and XNOR2 cells hold a
+       timing group from input A that the slow library's cells lack.
+     - The timing analysis of ``make pnr`` passes that group by with a
+       warning, in both builds. Whether the groups that both libraries share
+       time every arc of these cells at BC was not checked.
    * - ``lane_rx_init`` is asserted in Update-DR and Update-IR while AC mode is
        selected.
      - The timing follows the design's reading of IEEE Std 1149.6 and has not
