@@ -3,9 +3,9 @@ SYNTH_DIR := build/synth
 SYNTH_CELL_LIMIT_large := 12000
 SYNTH_CELL_LIMIT_small := 6000
 
-# the small build takes the kit's half-drive gates to reach its cell target.
-# The large build keeps the platform's list, because with those gates its
-# register decode misses bist_clk at synthesis.
+# the small build takes the kit's half-drive gates and clock gating to come
+# near its cell target. The large build meets its own without them, and with
+# them its register decode keeps under the 15 percent bist_clk margin.
 SYNTH_CELL_SET_large := platform
 SYNTH_CELL_SET_small := half_drive
 SYNTH_GATING_large := plain
