@@ -5,7 +5,7 @@ SYNTH_CELL_LIMIT_small := 6000
 
 # the small build takes the kit's half-drive gates and clock gating to come
 # near its cell target. The large build meets its own without them, and with
-# them its register decode keeps under the 15 percent bist_clk margin.
+# them its register decode falls under the 15 percent bist_clk margin.
 SYNTH_CELL_SET_large := platform
 SYNTH_CELL_SET_small := half_drive
 SYNTH_GATING_large := plain
