@@ -498,8 +498,8 @@ master leaves 34 triggers, and ``reg_write_read`` in the small build went from
 that is called from many places must not name a local of that task.
 
 The runs below were made with ``make test ONLY=...`` at ``NPROC=2`` (two
-runs at a time) on the shared machine, with a load average of 20 to 30 on its
-8 cores.
+jobs at a time) on the shared machine, with a load average of 10 to 30 on its
+8 cores, before the last merges of the other units' branches.
 
 .. list-table::
    :header-rows: 1
@@ -508,17 +508,17 @@ runs at a time) on the shared machine, with a load average of 20 to 30 on its
      - Result
    * - Every run in the four-state simulator (139 runs, one at a time)
      - 564 s in all, none longer than 16 s
-   * - Every run in Verilator, with the unit benches (151 runs)
-     - 1573 s in all, the longest 125 s (unit sequencer bench) and 120 s
-       (``review_tap_reset_access``, large build, which reached the 600 s
-       time-out before)
+   * - Every run in Verilator, with the unit benches (154 runs)
+     - 1150 s in all, the longest 86 s (``review_tap_reset_access`` in the
+       large build, which reached the 600 s time-out before) and 66 s (unit
+       sequencer bench)
    * - Verilator compiles of ``tb`` (small, large) and ``tb_bsr`` (small,
-       large), two jobs each
-     - 729 s, 765 s, 187 s and 250 s
+       large), one job each
+     - 532 s, 567 s, 94 s and 132 s
 
-Every run takes less than a third of its 600 s time-out. A compile has its own
-time-out of 1800 s, because the compile of ``tb`` took 729 s on the loaded
-machine. ``make ci-full`` was not run as a whole on the shared machine.
+Every run took less than a third of its 600 s time-out. A compile has its own
+time-out of 1800 s, because the compile of ``tb`` took up to 729 s on the
+loaded machine. ``make ci-full`` was not run as a whole on the shared machine.
 
 Random start state
 ------------------
