@@ -30,7 +30,7 @@
 
   time race_apb_done;
 
-  // Verilator polls a wait on a task's local variable at every time step, so the racing APB
+  // A wait on a task's local variable is polled by Verilator at every time step, so the racing APB
   // write waits on this event instead.
   event race_update_dr;
 
