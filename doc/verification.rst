@@ -570,9 +570,7 @@ in Update-IR, Update-DR or Test-Logic-Reset, a rising edge of ``tck`` entering
 or leaving an update state, a rising edge of ``bist_clk``, and changes of
 ``core_out``, ``core_oe`` and ``pad_in``. Each output is allowed the events of
 the pin control timing table for the instruction in effect at the change.
-``core_in`` may also change at the falling edge of ``tck`` in Update-DR under
-an isolating instruction, where the pin table gives it the input cell's update
-stage. Changes while ``trst_n`` is low or at its falling edge are not judged,
+Changes while ``trst_n`` is low or at its falling edge are not judged,
 and its release may change nothing.
 
 ``bsr_pin_timing`` drives 300 random steps: loads of a random instruction (the
