@@ -1111,7 +1111,7 @@ two clocks.
      - All pass
    * - The same ten lines in Verilator
      - All pass, the longest being ``race_start_command`` in the large build
-       at 27 to 31 s
+       at 24 to 31 s
    * - ``lbist`` (seeds 20, 21 and 22 with L = 1), ``cs_random`` (70),
        ``cs_encode`` (76) and ``cs_mask_code`` (79) with the model of the ring
        form and of the registered commands, in both simulators
