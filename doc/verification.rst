@@ -479,6 +479,47 @@ These cover points cannot be collected, for the reasons given:
      - The order is not visible at the ports. ``masters_race`` prints how often
        each order was found from the outcome
 
+Simulators and run time
+-----------------------
+
+Every line of ``dv/tests.list`` and ``dv/tests_bsr.list`` runs in both
+simulators, with the same seed and plusargs, so no sweep is split between
+them. The four-state simulator also checks what only it can see: the unmasked
+X sources of ``x_sources`` and the X sources under the mask code in
+``cs_mask_code``, which are compiled out in Verilator. Verilator runs measure
+line, branch and cover point coverage, and its first error ends the run.
+
+Most of the time of the Verilator runs went into the testbench's own
+scheduling. Each master's access task was inlined at every call site with a
+wait on a local counter, which gave about 1,300 distinct triggers that
+Verilator evaluated at every time step. One wait on the request flag of each
+master leaves 34 triggers, and ``reg_write_read`` in the small build went from
+150 s to 8 s of processor time. A new wait or event control inside a task
+that is called from many places must not name a local of that task.
+
+The runs below were made with ``make test ONLY=...`` at ``NPROC=2`` (two
+jobs at a time) on the shared machine, with a load average of 10 to 30 on its
+8 cores, before the last merges of the other units' branches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Result
+   * - Every run in the four-state simulator (139 runs, one at a time)
+     - 564 s in all, none longer than 16 s
+   * - Every run in Verilator, with the unit benches (154 runs)
+     - 1150 s in all, the longest 86 s (``review_tap_reset_access`` in the
+       large build, which reached the 600 s time-out before) and 66 s (unit
+       sequencer bench)
+   * - Verilator compiles of ``tb`` (small, large) and ``tb_bsr`` (small,
+       large), one job each
+     - 532 s, 567 s, 94 s and 132 s
+
+Every run took less than a third of its 600 s time-out. A compile has its own
+time-out of 1800 s, because the compile of ``tb`` took up to 729 s on the
+loaded machine. ``make ci-full`` was not run as a whole on the shared machine.
+
 Random start state
 ------------------
 
@@ -529,9 +570,7 @@ in Update-IR, Update-DR or Test-Logic-Reset, a rising edge of ``tck`` entering
 or leaving an update state, a rising edge of ``bist_clk``, and changes of
 ``core_out``, ``core_oe`` and ``pad_in``. Each output is allowed the events of
 the pin control timing table for the instruction in effect at the change.
-``core_in`` may also change at the falling edge of ``tck`` in Update-DR under
-an isolating instruction, where the pin table gives it the input cell's update
-stage. Changes while ``trst_n`` is low or at its falling edge are not judged,
+Changes while ``trst_n`` is low or at its falling edge are not judged,
 and its release may change nothing.
 
 ``bsr_pin_timing`` drives 300 random steps: loads of a random instruction (the
@@ -959,6 +998,19 @@ with the seeds of ``dv/tests.list``, on the design before and after that
 change, and also with seeds 501 and 512 after it. Verilator ran it in the small
 build with seeds 108 and 501 after that change, and it passed.
 
+The access tests of this section (``review_late_ack``, ``review_reset_read``,
+``review_reset_tap_write`` and ``review_tap_reset_access``) run the functional
+clocks at 50 MHz, which play no part in them. With ``+part=N`` these tests and
+``reset_alone`` run one part: the timeout part (0) or one ``bist_clk`` period of
+the ``presetn`` part (1 to 5) of ``review_late_ack``, the APB (0) or TAP (1)
+part of ``review_reset_read``, TCK running (0) or stopped (1) in
+``review_reset_tap_write``, one ``bist_clk`` period (0 to 2) of
+``review_tap_reset_access``, and one reset (0 to 2) of ``reset_alone``. On the design with the flush
+handshake every listed run of this section, ``reset_alone``,
+``engine_reset_pulse``, ``slow_tester`` and ``apb_bist_clk_stopped`` passes in
+both simulators and both builds, and each Verilator run takes at most 12 s of
+wall time, except ``reset_alone`` with 32 s in the large build.
+
 A sweep only shows something if it reaches both outcomes, so the tests print
 how often each occurred.
 
@@ -993,10 +1045,13 @@ Register-file races
 The tests in ``dv/tb/tb_tests_race.svh`` cover the races of DR-13 and of the
 registered START and STOP between the two masters. Each trial starts a TAP
 write and, a chosen time after the TAP enters Update-DR, an APB write, as in
-``masters_race``. A sweep of 48 trials moves the APB write by 0.5 ns steps from
-0 to 23.5 ns. Both orders of service occur in every sweep, and the outcome
-changes within an engine cycle or two of offset, so the trials near the change
-present both requests in one engine cycle or in neighbouring ones. Which
+``masters_race``. A sweep of 24 trials moves the APB write by 1 ns steps from
+0 to 23 ns (``+steps`` and ``+step_ps`` change this). Both orders of service
+occur in every sweep. With the TAP first to write, the outcome changes between
+two neighbouring offsets, less than an engine cycle apart, so the trials near
+the change present both requests in one engine cycle or in neighbouring ones.
+With the APB first, the synchronizers' random extra cycle mixes the two
+outcomes over the whole sweep. Which
 access was served first is found from the outcome, and the model then gets both
 accesses in that order and must agree with both responses. A rule of the
 specification that the design broke would make the two responses disagree with
@@ -1037,10 +1092,10 @@ every order, which the model reports.
        which is the run of a STOP served in the cycle after START
 
 The counts of each order and the lengths of the runs ended by STOP are
-printed. In the simulator with the seeds of ``dv/tests.list``, every sweep
-reached both orders, with 19 to 29 trials in each, and the runs ended by STOP
-had ``cut_scan_en`` high for 1 to 6 cycles, for one cycle in 5 to 14 trials of
-each sweep.
+printed. In the four-state simulator with the seeds of ``dv/tests.list`` and
+with seeds 220, 224 and 225, every sweep reached both orders, with 9 to 15
+trials in each, and the runs ended by STOP had ``cut_scan_en`` high for 1 to 7
+cycles, for one cycle in 1 to 7 trials of each sweep.
 
 Two more tests in ``dv/tb/tb_tests_fault.svh`` cover DR-14. Domains d and
 d + 1 capture in SEQUENTIAL mode with 4 and 2 pulses, and ``func_clk[d]`` stops
@@ -1069,6 +1124,23 @@ watchdog.
 
 Every ``dom_clk`` pulse is checked throughout to come whole from one of its
 two clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - The ten lines of ``race_*`` and ``capture_fault_*`` in ``dv/tests.list``
+       in the four-state simulator, and ``race_mode_start`` with seed 220 and
+       ``race_start_command`` with seeds 224 and 225
+     - All pass
+   * - The same ten lines in Verilator
+     - All pass, the longest being ``race_start_command`` in the large build
+       at 24 to 31 s
+   * - ``lbist`` (seeds 20, 21 and 22 with L = 1), ``cs_random`` (70),
+       ``cs_encode`` (76) and ``cs_mask_code`` (79) with the model of the ring
+       form and of the registered commands, in both simulators
+     - All pass
 
 On the register file before the rules of DR-13, ``race_mode_start`` failed in
 the small build: with TEST_MODE = 0 from the TAP and START from the APB, both
@@ -1198,7 +1270,9 @@ simulator on the design with the flush handshake, the clock controller's two
 watchdogs and the run end on a domain fault. The sweeps of ``reset_write_cut``
 and ``reset_read_ack`` also passed whole in both builds with seeds 21 and 22,
 and the clock-fault tests with ``+stop_at`` from 0 to 8 ns and several
-``+resume`` values in both builds. RESULTS_VERILATOR
+``+resume`` values in both builds, and every listed run with its seed moved by
+1000 and by 2000. In Verilator the 39 runs pass in their builds, each in 8 s of
+wall time or less on the shared machine.
 
 A sweep only shows something if it reaches both outcomes, so the tests print
 how often each occurred. The figures below are from the runs of
