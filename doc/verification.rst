@@ -464,6 +464,14 @@ shifting, after STOP and the engine reset BUSY must fall with no result, and
 after the engine reset CTRL must read 0. Its accesses are not given to the
 model, which does not follow resets in the middle of a run.
 
+The report of ``make coverage`` over every Verilator run of the tree before
+the last merges of the other units' branches gave 97.7 percent of 1,004 lines
+and 97.7 percent of 1,199 branches, and every cover point bin hit in both
+builds but one: the TAP error of an engine reset in the large build, which
+only ``engine_reset_pulse`` and ``review_reset_tap_write`` reach, and which
+failed on that tree. Both pass on the merged tree in Verilator, and with their
+data every bin is hit in both builds.
+
 These cover points cannot be collected, for the reasons given:
 
 .. list-table::
