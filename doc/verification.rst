@@ -464,13 +464,9 @@ shifting, after STOP and the engine reset BUSY must fall with no result, and
 after the engine reset CTRL must read 0. Its accesses are not given to the
 model, which does not follow resets in the middle of a run.
 
-The report of ``make coverage`` over every Verilator run of the tree before
-the last merges of the other units' branches gave 97.7 percent of 1,004 lines
-and 97.7 percent of 1,199 branches, and every cover point bin hit in both
-builds but one: the TAP error of an engine reset in the large build, which
-only ``engine_reset_pulse`` and ``review_reset_tap_write`` reach, and which
-failed on that tree. Both pass on the merged tree in Verilator, and with their
-data every bin is hit in both builds.
+``make coverage`` over the 193 Verilator runs of ``make test ONLY=verilator``
+on the merged tree gave 97.8 percent of 1,044 lines and 97.8 percent of 1,250
+branches, and every cover point bin hit in both builds.
 
 These cover points cannot be collected, for the reasons given:
 
@@ -506,23 +502,26 @@ master leaves 34 triggers, and ``reg_write_read`` in the small build went from
 that is called from many places must not name a local of that task.
 
 The runs below were made with ``make test ONLY=...`` at ``NPROC=2`` (two
-jobs at a time) on the shared machine, with a load average of 10 to 30 on its
-8 cores, before the last merges of the other units' branches.
+jobs at a time) on the shared machine, with a load average of 5 to 30 on its
+8 cores.
 
 .. list-table::
    :header-rows: 1
 
    * - Runs
      - Result
-   * - Every run in the four-state simulator (139 runs, one at a time)
+   * - Every run in the four-state simulator (139 runs, one at a time, before
+       the reset tests were added)
      - 564 s in all, none longer than 16 s
-   * - Every run in Verilator, with the unit benches (154 runs)
-     - 1150 s in all, the longest 86 s (``review_tap_reset_access`` in the
-       large build, which reached the 600 s time-out before) and 66 s (unit
-       sequencer bench)
+   * - Every run in Verilator with the unit benches, on the merged tree (193
+       runs)
+     - 552 s in all, the longest 100 s (unit sequencer bench) and 33 s
+       (``reg_write_read``, large build). ``review_tap_reset_access`` in the
+       large build, which reached the 600 s time-out before, took 86 s in an
+       earlier run
    * - Verilator compiles of ``tb`` (small, large) and ``tb_bsr`` (small,
        large), one job each
-     - 532 s, 567 s, 94 s and 132 s
+     - 597 s, 643 s, 118 s and 162 s
 
 Every run took less than a third of its 600 s time-out. A compile has its own
 time-out of 1800 s, because the compile of ``tb`` took up to 729 s on the
