@@ -510,12 +510,12 @@ jobs at a time) on the shared machine, with a load average of 5 to 30 on its
 
    * - Runs
      - Result
-   * - Every run in the four-state simulator (139 runs, one at a time, before
-       the reset tests were added)
-     - 564 s in all, none longer than 16 s
+   * - Every run in the four-state simulator with the unit benches, on the
+       merged tree (191 runs)
+     - all pass, 199 s in all, none longer than 11 s
    * - Every run in Verilator with the unit benches, on the merged tree (193
        runs)
-     - 552 s in all, the longest 100 s (unit sequencer bench) and 33 s
+     - all pass, 552 s in all, the longest 100 s (unit sequencer bench) and 33 s
        (``reg_write_read``, large build). ``review_tap_reset_access`` in the
        large build, which reached the 600 s time-out before, took 86 s in an
        earlier run
