@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it,
 with only the requirements and the plan in hand. They worked concrete cases
 through it and reported the faults they could show. A second review of the plan
-added six more cases, and the implementation found one more. Every row gives
+added six more cases, and the implementation found one more. The revised plan
+was reviewed again in the same way, and a review of the code of the first full
+design added eleven cases. Every row gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. Tests are named as in ``dv/tests.list``, ``dv/tests_bsr.list``
 and the unit testbenches, and are described in ``doc/verification.rst``.
@@ -186,6 +188,183 @@ Second review
      - The engine reports when it has seen the request low (armed), and the
        requester waits for that before it clears its engine-reset flag.
      - ``slow_tester``, ``review_slow_tester``
+
+Review of the revised plan
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-11
+     - ``presetn`` pulses just after a write's request has reached the engine's
+       synchronizer, with ``bist_clk`` at 50 MHz. The master then starts START,
+       which changes address and data while the request is low, and the engine
+       serves the old request with the new payload.
+     - high
+     - Address, data and write bit come from holding flops that no reset
+       clears, loaded only as the request rises and kept after a requester
+       reset until the flush acknowledge. The TAP's update stage is not reset
+       either. An assertion holds the payload from request to acknowledge or
+       flush acknowledge.
+     - ``reset_write_cut`` (``presetn``, ``trst_n`` and TMS swept over the
+       synchronizer window at 2.5 and 20 ns ``bist_clk``), ``review_late_ack``,
+       ``review_tap_reset_access``, access proofs ``never_executed_after_flush``
+       and ``payload_as_issued`` (bounded)
+   * - DR-12
+     - A read of SIGNATURE is acknowledged 2 ns before a ``bist_rst_n`` pulse,
+       and the port completes it with OKAY and the cleared value.
+     - high
+     - The engine's read-data and error registers have no reset and change only
+       when a request is served. An access acknowledged before the synchronized
+       engine-reset flag completes normally. An assertion holds the response
+       while the synchronized acknowledge is high.
+     - ``reset_read_ack`` (``bist_rst_n`` swept across the acknowledge of a
+       non-zero read from each master), ``review_reset_read``
+   * - DR-13
+     - TEST_MODE = 0 from the TAP and START from the APB in the same engine
+       cycle start a run while the fast gates reopen.
+     - high
+     - START also needs TEST_MODE in the cycle it is served. TEST_ACTIVE clears
+       in the cycle after TEST_MODE is written to 0. A CTRL write is refused
+       while the previous mode change is open. ``cut_scan_en`` is gated by
+       TEST_ACTIVE.
+     - ``race_mode_start`` (same and next cycle, both orders),
+       ``race_mode_sequence`` (1, 0, 1 with a slow domain), sequencer unit
+       testbench, sequencer proof ``scan_enable_in_test_mode``
+   * - DR-14
+     - A capture request for domain 3 reaches the fast side and ``func_clk[3]``
+       stops. A retried START opens slow gate 3, and the late pulses merge with
+       shift clocks when the clock resumes.
+     - medium
+     - A request is held until its done is seen, and the slow gate stays shut
+       while a request or fault is held. A DOMAIN_FAULT ends the run in either
+       mode (LBIST with FAIL, compressed scan as STOP). A faulted domain holds
+       TEST_ACTIVE clear until its handshake closes or test mode has been left
+       and acknowledged again.
+     - ``capture_fault_lbist``, ``capture_fault_cs``, ``clock_fault_lbist``,
+       ``clock_fault_cs``, ``clock_fault_mode``, clock controller and sequencer
+       unit testbenches, clock proof (unbounded)
+   * - DR-15
+     - The first APB access after ``presetn`` waits for the flush and the
+       re-arming and cannot meet the 10-cycle bound.
+     - low
+     - The 10 and 14 cycle bounds apply once the flush has closed. The
+       specification gives separate bounds for the first access after each
+       reset.
+     - ``reset_first_access`` (measured from the first cycle after each reset),
+       ``apb_latency``
+
+Code review
+-----------
+
+A review of the RTL of the first full design, against the revised plan, found
+the following. Each fix is in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-1
+     - The ring generator was an internal-XOR LFSR, with stage 63 driving every
+       feedback XOR, and not a ring generator.
+     - medium
+     - Ring generator built from one list of feedback connections, each moved
+       along the ring until no stage drives more than one connection and no
+       connection spans more than 27 stages. The phase shifter table is
+       generated from its transition matrix.
+     - ``python/galois`` (primitive polynomial, fan-out and one-XOR rules),
+       ``phase_shifter_table``, every ``lbist`` and ``cs_*`` run against the
+       model
+   * - CR-2
+     - The path from the TAP responder's acknowledge through the access decode
+       and START into the sequencer was 28 levels deep, with 150 ps of slack
+       at synthesis against the 375 ps margin.
+     - medium
+     - START and STOP are registered once in the register file, each master's
+       request is decoded before the arbiter, and the sequencer's
+       configuration compares and phase decodes are registered.
+     - ``make synth`` (bist_clk slack in the README), ``race_start_command``,
+       sequencer unit testbench
+   * - CR-3
+     - The START check read TEST_ACTIVE, which lagged a TEST_MODE write by two
+       cycles (the RTL form of DR-13).
+     - high
+     - As DR-13.
+     - ``race_mode_start``, ``race_mode_sequence``
+   * - CR-4
+     - A requester reset cleared that master's responder in the engine
+       asynchronously, so a reset in the setup window of the serving edge could
+       apply part of a write.
+     - high
+     - The master's reset reaches the engine only as a synchronized flush
+       request, which clears the responder synchronously.
+     - ``reset_write_cut``, ``review_tap_reset_access``, access proofs
+       (bounded)
+   * - CR-5
+     - The requester's armed synchronizer was cleared asynchronously by
+       ``bist_rst_n`` and fed several flops.
+     - medium
+     - On the requester side only the engine-reset flag takes ``bist_rst_n``,
+       and it is read through a synchronizer.
+     - ``engine_reset_pulse``, ``reset_read_ack``, ``review_reset_tap_write``
+   * - CR-6
+     - A faulted domain was not skipped in later windows, so the run ended in
+       CAPTURE_TIMEOUT, and a withdrawn request gave its pulses on re-entry to
+       test mode.
+     - medium
+     - As DR-14. Leaving test mode drops the held request once functional mode
+       is acknowledged.
+     - ``capture_fault_lbist``, ``capture_fault_cs``, ``clock_fault_mode``,
+       clock controller unit testbench
+   * - CR-7
+     - The test-mode and capture handshakes shared one watchdog, so a stuck
+       mode change could report a capture fault early.
+     - medium
+     - Each handshake has its own watchdog.
+     - ``clock_fault_mode`` (stuck mode change and stuck capture at once),
+       clock controller unit testbench, clock proof
+   * - CR-8
+     - The pin multiplexer selects, ``lane_ac_mode`` and ``lane_rx_init`` were
+       decoded from the instruction and TAP state, so a pad could see a decode
+       glitch.
+     - high
+     - Each comes from a flop loaded with the instruction, and isolate and
+       drive never change at the same edge.
+     - ``bsr_pin_timing`` and the pin monitor in every boundary-scan test,
+       assertion ``p_isolate_alone``
+   * - CR-9
+     - The top-level list had no runs from random initial state, because the
+       monitors sampled before the reset had acted.
+     - medium
+     - The monitors wait until each reset has acted. Runs from random state are
+       listed in both builds.
+     - ``+random_state`` lines of ``lbist``, ``cs_random``, ``reset_alone``,
+       ``reg_write_read``, ``masters_race`` and ``bsr_pin_timing``
+   * - CR-10
+     - The test plan's cover points were not collected.
+     - medium
+     - Covergroups and cover properties in the testbench, reported by
+       ``make coverage``, which fails on a point not hit.
+     - ``make coverage``, ``tap_instruction_states``, ``capture_domains``,
+       ``phase_events``
+   * - CR-11
+     - ``reset_alone`` retried the first APB read after ``presetn`` when it
+       failed, which hid the fault it was there to find.
+     - low
+     - The retry is gone. The first access must complete within the
+       specification's bound.
+     - ``reset_alone``, ``reset_first_access``
 
 Found in implementation
 -----------------------
