@@ -192,6 +192,15 @@ module clb_csr
     logic                        command;
     logic                        status;
     logic                        irq_enable;
+    logic                        chain_cfg;
+    logic                        pattern_count;
+    logic                        capture_cfg;
+    logic                        pulse_cfg;
+    logic                        toggle_cfg;
+    logic                        seed_low;
+    logic                        seed_high;
+    logic                        expect_low;
+    logic                        expect_high;
     logic                        in_mask;
     logic [MASK_INDEX_WIDTH-1:0] mask_index;
   } target_t;
@@ -214,9 +223,42 @@ module clb_csr
       end
       ADDR_IRQ_ENABLE: target.irq_enable = 1'b1;
       ADDR_STATUS: target.status = 1'b1;
-      ADDR_CHAIN_CFG, ADDR_PATTERN_COUNT, ADDR_CAPTURE_CFG, ADDR_PULSE_CFG, ADDR_TOGGLE_CFG,
-          ADDR_SEED_LO, ADDR_SEED_HI, ADDR_EXPECT_LO, ADDR_EXPECT_HI:
-      target.locked = 1'b1;
+      ADDR_CHAIN_CFG: begin
+        target.locked    = 1'b1;
+        target.chain_cfg = 1'b1;
+      end
+      ADDR_PATTERN_COUNT: begin
+        target.locked        = 1'b1;
+        target.pattern_count = 1'b1;
+      end
+      ADDR_CAPTURE_CFG: begin
+        target.locked      = 1'b1;
+        target.capture_cfg = 1'b1;
+      end
+      ADDR_PULSE_CFG: begin
+        target.locked    = 1'b1;
+        target.pulse_cfg = 1'b1;
+      end
+      ADDR_TOGGLE_CFG: begin
+        target.locked     = 1'b1;
+        target.toggle_cfg = 1'b1;
+      end
+      ADDR_SEED_LO: begin
+        target.locked   = 1'b1;
+        target.seed_low = 1'b1;
+      end
+      ADDR_SEED_HI: begin
+        target.locked    = 1'b1;
+        target.seed_high = 1'b1;
+      end
+      ADDR_EXPECT_LO: begin
+        target.locked     = 1'b1;
+        target.expect_low = 1'b1;
+      end
+      ADDR_EXPECT_HI: begin
+        target.locked      = 1'b1;
+        target.expect_high = 1'b1;
+      end
       default: begin
         if (addr >= ADDR_MASK_BASE && offset < word_addr_t'(MASK_WORDS)) begin
           target.locked  = 1'b1;
@@ -229,9 +271,66 @@ module clb_csr
     return target;
   endfunction
 
-  target_t target;
+  // start check
+  logic lbist_config_valid;
+  logic compressed_config_valid;
+  logic toggle_config_valid;
+  logic config_valid;
 
-  assign target = decode(access.addr);
+  assign lbist_config_valid = cfg.chain_length != '0 &&
+      cfg.chain_length <= CHAIN_LENGTH_WIDTH'(MAX_CHAIN_LENGTH) &&
+      cfg.pattern_count != '0 && cfg.seed != '0;
+  assign compressed_config_valid = cfg.init_cycles >= INIT_CYCLES_WIDTH'(CODE_CYCLES);
+  assign toggle_config_valid = cfg.toggle_weight <= TOGGLE_WEIGHT_WIDTH'(MAX_TOGGLE_WEIGHT) &&
+      (!cfg.toggle_enable || cfg.toggle_weight == '0 || cfg.toggle_seed != '0);
+  assign config_valid = cfg.test_mode && test_active && toggle_config_valid &&
+      (cfg.mode == MODE_LBIST ? lbist_config_valid : compressed_config_valid);
+
+  // write checks
+  // Each master's request is decoded and checked before the arbiter picks one, because its
+  // payload is stable long before the request is valid and only the pick is late in the cycle.
+  typedef struct packed {
+    target_t target;
+    logic    start;
+    logic    stop;
+    logic    refused;
+    logic    enable;
+    logic    mask_enable;
+  } check_t;
+
+  function automatic check_t check_request(access_req_t request, logic engine_busy,
+                                           logic start_allowed, logic mode_locked);
+    check_t result;
+    logic   start_bit;
+    logic   stop_bit;
+    logic   mode_write;
+    result.target = decode(request.addr);
+    start_bit = request.wdata[COMMAND_START_BIT] && request.wstrb[COMMAND_START_BIT/8];
+    stop_bit = request.wdata[COMMAND_STOP_BIT] && request.wstrb[COMMAND_STOP_BIT/8];
+    mode_write = result.target.ctrl && request.wstrb[0];
+    result.start = request.write && result.target.command && start_bit && !stop_bit;
+    result.stop = request.write && result.target.command && stop_bit;
+    result.refused = request.write &&
+        (result.target.read_only || (result.target.locked && engine_busy) ||
+         (mode_write && mode_locked) || (result.start && (engine_busy || !start_allowed)));
+    result.enable = request.write && result.target.mapped && !result.refused;
+    result.mask_enable = request.write && result.target.in_mask && !engine_busy;
+    return result;
+  endfunction
+
+  check_t  tap_check;
+  check_t  apb_check;
+  check_t  check;
+
+  // the write checks have used the rest of the decode
+  /* verilator lint_off UNUSEDSIGNAL */
+  target_t target;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tap_check = check_request(tap_access, busy, config_valid, mode_change_open);
+  assign apb_check = check_request(apb_access, busy, config_valid, mode_change_open);
+  assign check     = tap_valid ? tap_check : apb_check;
+  assign target    = check.target;
 
   // read
   logic [DATA_WIDTH-1:0] read_value;
@@ -295,31 +394,12 @@ module clb_csr
     endcase
   end
 
-  // start check
-  logic lbist_config_valid;
-  logic compressed_config_valid;
-  logic toggle_config_valid;
-  logic config_valid;
-
-  assign lbist_config_valid = cfg.chain_length != '0 &&
-      cfg.chain_length <= CHAIN_LENGTH_WIDTH'(MAX_CHAIN_LENGTH) &&
-      cfg.pattern_count != '0 && cfg.seed != '0;
-  assign compressed_config_valid = cfg.init_cycles >= INIT_CYCLES_WIDTH'(CODE_CYCLES);
-  assign toggle_config_valid = cfg.toggle_weight <= TOGGLE_WEIGHT_WIDTH'(MAX_TOGGLE_WEIGHT) &&
-      (!cfg.toggle_enable || cfg.toggle_weight == '0 || cfg.toggle_seed != '0);
-  assign config_valid = cfg.test_mode && test_active && toggle_config_valid &&
-      (cfg.mode == MODE_LBIST ? lbist_config_valid : compressed_config_valid);
-
   // write rules
   logic [DATA_WIDTH-1:0] byte_mask;
   logic [DATA_WIDTH-1:0] write_data;
   logic [DATA_WIDTH-1:0] written;
-  logic                  start_bit;
-  logic                  stop_bit;
-  logic                  start_request;
   logic                  start_accept;
   logic                  mode_write;
-  logic                  write_refused;
   logic                  write_enable;
   logic                  mask_write;
   logic                  config_refused;
@@ -333,21 +413,15 @@ module clb_csr
 
   assign write_data = access.wdata & byte_mask;
   assign written = (read_value & ~byte_mask) | write_data;
-  assign start_bit = write_data[COMMAND_START_BIT];
-  assign stop_bit = write_data[COMMAND_STOP_BIT];
-  assign start_request = target.command && start_bit && !stop_bit;
   assign mode_write = target.ctrl && access.wstrb[0];
-  assign write_refused = access.write &&
-      (target.read_only || (target.locked && busy) || (mode_write && mode_change_open) ||
-       (start_request && (busy || !config_valid)));
-  assign write_enable = served && access.write && target.mapped && !write_refused;
-  assign mask_write = served && access.write && target.in_mask && !busy;
-  assign config_refused = served && access.write && start_request && !busy && !config_valid;
-  assign start_accept = served && access.write && start_request && !busy && config_valid;
+  assign write_enable = served && check.enable;
+  assign mask_write = served && check.mask_enable;
+  assign config_refused = served && check.start && !busy && !config_valid;
+  assign start_accept = served && check.start && !busy && config_valid;
   assign status_clear = write_enable && target.status ? write_data & STATUS_W1C_MASK : '0;
 
   assign response = '{
-          error: !target.mapped || write_refused,
+          error: !target.mapped || check.refused,
           rdata: access.write || !target.mapped ? '0 : read_value
       };
 
@@ -360,7 +434,7 @@ module clb_csr
       stop_q  <= 1'b0;
     end else begin
       start_q <= start_accept;
-      stop_q  <= served && access.write && target.command && stop_bit;
+      stop_q  <= served && check.stop;
     end
   end
 
@@ -387,34 +461,31 @@ module clb_csr
     if (!rst_n) begin
       cfg <= '0;
     end else if (write_enable) begin
-      case (access.addr)
-        ADDR_CTRL: begin
-          cfg.mode      <= test_mode_e'(written[CTRL_MODE_BIT]);
-          cfg.test_mode <= written[CTRL_TEST_MODE_BIT];
-        end
-        ADDR_CHAIN_CFG: begin
-          cfg.chain_length <= written[CHAIN_CFG_LENGTH_LSB+:CHAIN_LENGTH_WIDTH];
-          cfg.se_settle    <= written[CHAIN_CFG_SE_SETTLE_LSB+:SE_SETTLE_WIDTH];
-          cfg.init_cycles  <= written[CHAIN_CFG_INIT_CYCLES_LSB+:INIT_CYCLES_WIDTH];
-        end
-        ADDR_PATTERN_COUNT: cfg.pattern_count <= written[PATTERN_COUNT_WIDTH-1:0];
-        ADDR_CAPTURE_CFG: begin
-          cfg.capture_window <= written[CAPTURE_CFG_WINDOW_LSB+:CAPTURE_WINDOW_WIDTH];
-          cfg.capture_mode <= capture_mode_e'(written[CAPTURE_CFG_MODE_BIT]);
-          cfg.domain_enable[NUM_DOMAINS-1:0] <= written[CAPTURE_CFG_DOMAIN_ENABLE_LSB+:NUM_DOMAINS];
-        end
-        ADDR_PULSE_CFG: cfg.pulses[NUM_DOMAINS-1:0] <= written[PULSE_CFG_WIDTH-1:0];
-        ADDR_TOGGLE_CFG: begin
-          cfg.toggle_enable <= written[TOGGLE_CFG_ENABLE_BIT];
-          cfg.toggle_weight <= written[TOGGLE_CFG_WEIGHT_LSB+:TOGGLE_WEIGHT_WIDTH];
-          cfg.toggle_seed   <= written[TOGGLE_CFG_SEED_LSB+:TOGGLE_WIDTH];
-        end
-        ADDR_SEED_LO: cfg.seed[DATA_WIDTH-1:0] <= written;
-        ADDR_SEED_HI: cfg.seed[RING_WIDTH-1:DATA_WIDTH] <= written;
-        ADDR_EXPECT_LO: cfg.expect_signature[DATA_WIDTH-1:0] <= written;
-        ADDR_EXPECT_HI: cfg.expect_signature[RING_WIDTH-1:DATA_WIDTH] <= written;
-        default: ;
-      endcase
+      if (target.ctrl) begin
+        cfg.mode      <= test_mode_e'(written[CTRL_MODE_BIT]);
+        cfg.test_mode <= written[CTRL_TEST_MODE_BIT];
+      end
+      if (target.chain_cfg) begin
+        cfg.chain_length <= written[CHAIN_CFG_LENGTH_LSB+:CHAIN_LENGTH_WIDTH];
+        cfg.se_settle    <= written[CHAIN_CFG_SE_SETTLE_LSB+:SE_SETTLE_WIDTH];
+        cfg.init_cycles  <= written[CHAIN_CFG_INIT_CYCLES_LSB+:INIT_CYCLES_WIDTH];
+      end
+      if (target.pattern_count) cfg.pattern_count <= written[PATTERN_COUNT_WIDTH-1:0];
+      if (target.capture_cfg) begin
+        cfg.capture_window <= written[CAPTURE_CFG_WINDOW_LSB+:CAPTURE_WINDOW_WIDTH];
+        cfg.capture_mode <= capture_mode_e'(written[CAPTURE_CFG_MODE_BIT]);
+        cfg.domain_enable[NUM_DOMAINS-1:0] <= written[CAPTURE_CFG_DOMAIN_ENABLE_LSB+:NUM_DOMAINS];
+      end
+      if (target.pulse_cfg) cfg.pulses[NUM_DOMAINS-1:0] <= written[PULSE_CFG_WIDTH-1:0];
+      if (target.toggle_cfg) begin
+        cfg.toggle_enable <= written[TOGGLE_CFG_ENABLE_BIT];
+        cfg.toggle_weight <= written[TOGGLE_CFG_WEIGHT_LSB+:TOGGLE_WEIGHT_WIDTH];
+        cfg.toggle_seed   <= written[TOGGLE_CFG_SEED_LSB+:TOGGLE_WIDTH];
+      end
+      if (target.seed_low) cfg.seed[DATA_WIDTH-1:0] <= written;
+      if (target.seed_high) cfg.seed[RING_WIDTH-1:DATA_WIDTH] <= written;
+      if (target.expect_low) cfg.expect_signature[DATA_WIDTH-1:0] <= written;
+      if (target.expect_high) cfg.expect_signature[RING_WIDTH-1:DATA_WIDTH] <= written;
     end
   end
 

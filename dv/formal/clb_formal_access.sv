@@ -7,7 +7,7 @@ module clb_formal_access
     parameter bit          REQUESTER_RESETS    = 1'b1,
     parameter int unsigned FREE_BITS           = 2,
     parameter int unsigned MAX_HALF_PERIOD     = 2,
-    parameter int unsigned PROGRESS_LIMIT      = 40
+    parameter int unsigned PROGRESS_LIMIT      = 64
 ) (
     (* gclk *)
     input logic        step_clk,
@@ -83,6 +83,7 @@ module clb_formal_access
 
   logic requester_rst_raw_n;
   logic bist_rst_n;
+  logic flag_rst_n;
   logic requester_rst_n;
   logic engine_rst_n;
   logic soft_reset;
@@ -93,6 +94,16 @@ module clb_formal_access
 
   assign requester_rst_raw_n = !raw_reset && !first_step;
   assign bist_rst_n = bist_rst_in_n && !first_step;
+
+  // In the proof the requester's engine-reset flag is left out of the
+  // first-step reset and so starts free. A set flag only adds a second flush
+  // after power-up, which would take most of the proof depth. The simulation
+  // has no free start values, so there it is reset.
+`ifdef FORMAL
+  assign flag_rst_n = bist_rst_in_n;
+`else
+  assign flag_rst_n = bist_rst_n;
+`endif
 
   // the tap's registered Test-Logic-Reset flag joins trst_n
   if (RAW_REQUESTER_RESET) begin : g_raw_reset
@@ -121,18 +132,6 @@ module clb_formal_access
       .rst_n_out(engine_rst_n)
   );
 
-  // the responder resets with either side, as in the register file
-  logic responder_rst_in_n;
-  logic responder_rst_n;
-
-  assign responder_rst_in_n = engine_rst_n && requester_rst_n;
-
-  clb_reset_sync u_responder_reset_sync (
-      .clk      (bist_clk),
-      .rst_n_in (responder_rst_in_n),
-      .rst_n_out(responder_rst_n)
-  );
-
   // requester
   // The tracked access is the first one taken with track set. It alone
   // carries the marker bit, so every execution of it can be told apart.
@@ -146,8 +145,11 @@ module clb_formal_access
   access_rsp_t done_rsp;
   logic        engine_req;
   access_req_t engine_payload;
+  logic        engine_flush_req;
   logic        engine_ack;
   logic        engine_armed;
+  logic        engine_flush_ack;
+  logic        engine_serve_toggle;
   access_rsp_t engine_rsp;
 
   // Only the APB abandons an access, at its time-out and never in the cycle
@@ -184,21 +186,24 @@ module clb_formal_access
   clb_access_requester #(
       .PAYLOAD_HELD(PAYLOAD_HELD)
   ) u_requester (
-      .clk            (requester_clk),
-      .rst_n          (requester_rst_n),
-      .bist_rst_n     (bist_rst_n),
-      .start          (start),
-      .start_payload  (start_payload),
-      .abandon        (give_up),
-      .pending        (pending),
-      .engine_in_reset(engine_in_reset),
-      .done           (done),
-      .done_rsp       (done_rsp),
-      .engine_req     (engine_req),
-      .engine_payload (engine_payload),
-      .engine_ack     (engine_ack),
-      .engine_armed   (engine_armed),
-      .engine_rsp     (engine_rsp)
+      .clk             (requester_clk),
+      .rst_n           (requester_rst_n),
+      .bist_rst_n      (flag_rst_n),
+      .start           (start),
+      .start_payload   (start_payload),
+      .abandon         (give_up),
+      .pending         (pending),
+      .engine_in_reset (engine_in_reset),
+      .done            (done),
+      .done_rsp        (done_rsp),
+      .engine_req      (engine_req),
+      .engine_payload  (engine_payload),
+      .engine_flush_req(engine_flush_req),
+      .engine_ack      (engine_ack),
+      .engine_armed    (engine_armed),
+      .engine_flush_ack(engine_flush_ack),
+      .engine_toggle   (engine_serve_toggle),
+      .engine_rsp      (engine_rsp)
   );
 
   // responder and serving stub
@@ -219,11 +224,14 @@ module clb_formal_access
 
   clb_access_responder u_responder (
       .clk          (bist_clk),
-      .rst_n        (responder_rst_n),
+      .rst_n        (engine_rst_n),
       .req          (engine_req),
       .payload      (engine_payload),
+      .flush_req    (engine_flush_req),
       .ack          (engine_ack),
       .armed        (engine_armed),
+      .flush_ack    (engine_flush_ack),
+      .serve_toggle (engine_serve_toggle),
       .rsp          (engine_rsp),
       .valid        (valid),
       .valid_payload(valid_payload),
@@ -302,19 +310,23 @@ module clb_formal_access
   end
 
   // tracked access, engine side
+  // A flush acknowledge raised after a requester reset belongs to the flush
+  // of that reset, because a request is issued only after the previous flush
+  // has closed.
   logic [1:0] executions = '0;
+  logic       flushed_after_reset = 1'b0;
   logic       tracked_serve;
   logic       payload_matches;
 
-  assign tracked_serve = serve && valid_payload.wdata[MARKER_BIT];
-  assign payload_matches = valid_payload == tracked_payload ||
-      (requester_reset_seen && valid_payload == {1'b0, tracked_payload[$bits(
-      access_req_t
-  )-2:0]});
+  assign tracked_serve   = serve && valid_payload.wdata[MARKER_BIT];
+  assign payload_matches = valid_payload == tracked_payload;
 
   always_ff @(posedge bist_clk) begin
     if (tracked_serve && executions != 2'd3) begin
       executions <= executions + 1'b1;
+    end
+    if (requester_reset_seen && engine_flush_ack) begin
+      flushed_after_reset <= 1'b1;
     end
   end
 
@@ -324,6 +336,9 @@ module clb_formal_access
 
   never_executed_after_failure :
   assert property (@(posedge bist_clk) !tracked_serve || !reset_failed);
+
+  never_executed_after_flush :
+  assert property (@(posedge bist_clk) !tracked_serve || !flushed_after_reset);
 
   payload_as_issued :
   assert property (@(posedge bist_clk) !tracked_serve || payload_matches);
@@ -351,6 +366,10 @@ module clb_formal_access
   never_executed_after_failure :
   assert property (@(posedge bist_clk) tracked_serve |-> !reset_failed)
   else $error("tracked access executed after its failure was reported");
+
+  never_executed_after_flush :
+  assert property (@(posedge bist_clk) tracked_serve |-> !flushed_after_reset)
+  else $error("tracked access executed after the flush of a requester reset");
 
   payload_as_issued :
   assert property (@(posedge bist_clk) tracked_serve |-> payload_matches)
