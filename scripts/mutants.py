@@ -261,7 +261,8 @@ def draw(args):
                 if (entry[0], entry[3].strip()) not in taken:
                     pools[entry[2]].append(entry)
 
-    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    # an id that left the table is never given again
+    next_id = max([int(row["id"][1:]) for row in rows] + [args.first_id - 1]) + 1
     for kind, count in (("control", args.control), ("data", args.data)):
         listing = "".join("%d\n" % index for index in range(len(pools[kind])))
         picked = subprocess.run(
@@ -470,6 +471,7 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--control", type=int, default=15)
     draw_parser.add_argument("--data", type=int, default=15)
+    draw_parser.add_argument("--first-id", type=int, default=1)
 
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--out", default="build/mutants")
