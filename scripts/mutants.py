@@ -312,8 +312,10 @@ def prepare(directory, testbench, row=None):
     os.makedirs(directory)
     shutil.copytree("rtl", os.path.join(directory, "rtl"))
     os.symlink(os.path.abspath(testbench), os.path.join(directory, "dv"))
-    if row is None:
-        return True
+    return row is None or mutate(row, directory)
+
+
+def mutate(row, directory):
     lines, number = locate(row, ".")
     if number is None:
         return False
@@ -436,6 +438,8 @@ def run(args):
         seconds = results[row["id"]].result()[1] if row["id"] in results else 0.0
         state = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
         proof = row["state"].split()[0].rstrip(":") if row["state"] else ""
+        if proof == "equivalent" and not os.path.exists("dv/equivalence/%s.eqy" % row["id"]):
+            proof = "unproved"
         if state != "killed" and proof in ("equivalent", "waived"):
             label = proof
             waived += proof == "waived"
@@ -449,6 +453,8 @@ def run(args):
         )
         if args.update and proof not in ("equivalent", "waived"):
             row["state"] = state
+        if args.update and state != "line gone":
+            row["line"] = locate(row, ".")[1]
 
     if args.update:
         updated = {row["id"]: row for row in rows}
@@ -460,6 +466,17 @@ def run(args):
     print("mutants: %d run, %s" % (len(rows), summary))
     if failed_baselines or open_survivors > 2 or waived > 2:
         print("mutants: FAILED, %d survivors without proof or waiver" % open_survivors)
+        return 1
+    return 0
+
+
+def apply(args):
+    row = {row["id"]: row for row in read_table()}[args.id]
+    if os.path.exists(args.directory):
+        shutil.rmtree(args.directory)
+    shutil.copytree("rtl", os.path.join(args.directory, "rtl"))
+    if not mutate(row, args.directory):
+        print("FAIL  %s: its line is gone" % row["id"])
         return 1
     return 0
 
@@ -486,9 +503,13 @@ def main():
     run_parser.add_argument("--test", help="run the chosen rows against this test instead")
     run_parser.add_argument("--update", action="store_true")
 
+    apply_parser = commands.add_parser("apply", help="write a copy of rtl/ with one mutant")
+    apply_parser.add_argument("id")
+    apply_parser.add_argument("directory")
+
     args = parser.parse_args()
     os.chdir(os.path.dirname(os.path.abspath(__file__)) + "/..")
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "apply": apply}[args.command](args)
 
 
 if __name__ == "__main__":
