@@ -8,7 +8,21 @@ MUTANTS_ARGS = --out $(MUTANTS_DIR) --jobs $(NPROC) --timeout $(MUTANTS_TIMEOUT)
 	$(foreach unit,$(UNITS),--unit $(unit) $(call unit_list,$(unit)) $(call unit_top,$(unit)) \
 		'$(call unit_sim,$(unit))')
 
-.PHONY: mutants
+# rows whose equivalence is proved rather than waived, each with dv/equivalence/ID.eqy
+MUTANTS_PROOFS := m08
 
-mutants:
+.PHONY: mutants mutants-proofs
+
+mutants: mutants-proofs
 	python3 scripts/mutants.py run $(MUTANTS_ARGS) $(MUTANTS_EXTRA)
+
+mutants-proofs:
+	@set -e; for id in $(MUTANTS_PROOFS); do \
+		python3 scripts/mutants.py apply $$id build/equivalence/$$id; \
+		if eqy -f -j $(NPROC) -d build/equivalence/$$id/proof dv/equivalence/$$id.eqy \
+			> build/equivalence/$$id.log 2>&1; then \
+			echo "EQUIVALENT $$id, proved by dv/equivalence/$$id.eqy"; \
+		else \
+			tail -5 build/equivalence/$$id.log; echo "FAIL  $$id not proved equivalent"; exit 1; \
+		fi; \
+	done
