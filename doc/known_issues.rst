@@ -93,8 +93,6 @@ Weaknesses
    * - Compressed-scan capture with live pins is not tested.
      - The tests load CLAMP so that ``core_in`` stays 0, which the model
        assumes.
-   * - The mutant m08 is waived as equivalent without a proof.
-     - It was judged equivalent by reading the RTL.
    * - ``make ci-full`` has not been timed as a whole.
      - It was not run on the shared machine. Its test runs and compiles were
        timed in parts, as ``doc/verification.rst`` gives.
