@@ -191,6 +191,10 @@ Each build took about two minutes of layout on four cores. The small build
 misses its cell target. With the platform's cells and no clock gating the
 same RTL gives 6,426 cells, and with the half-drive gates alone 6,339.
 
-The other top-level tests were not run on the netlists, and the routed
-netlists were not simulated. Timing was not checked at the typical corner,
+Six more top-level runs passed on the synthesized netlists of the same
+commit, started by hand with the command of ``make synth-gate-test``:
+``cs_random`` on both builds, ``reg_write_read``, ``pins_safe`` and
+``x_sources`` on the small build, and ``engine_reset_pulse`` on the large
+one. The other tests were not run on the netlists, and the routed netlists
+were not simulated. Timing was not checked at the typical corner,
 and the GDS was not checked by a separate DRC or LVS run.
