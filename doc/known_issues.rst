@@ -49,10 +49,10 @@ Weaknesses
        rule off. The clock gates that synthesis adds to the small build are
        therefore checked for function, and by the gate-level runs, but not for
        glitches.
-   * - The netlists run one top-level test, without timing.
+   * - The netlists run one top-level test in a make target, without timing.
      - ``make synth-gate-test`` runs ``lbist`` on the synthesized netlists
-       with the typical-corner cell models and no delays. The routed netlists
-       are not simulated.
+       with the typical-corner cell models and no delays. Six more runs passed
+       when started by hand. The routed netlists are not simulated.
    * - The layout's DRC is the router's own.
      - The merged GDS of ``make pnr`` is not checked by a separate DRC or LVS
        run.
