@@ -93,13 +93,13 @@ Weaknesses
    * - The unmasked-X half of ``x_sources`` runs only in the four-state
        simulator.
      - Verilator is two-state and cannot carry X.
-   * - The formal proofs of the access handshake with resets of both sides are
-       bounded at 100 steps.
-     - The unbounded runs did not finish in 15 minutes. The earlier fault's
-       counterexamples were 171 and 203 steps long, so beyond the bound the fix
-       is shown by simulation (``review_late_ack``,
-       ``review_tap_reset_access``) only. The proofs cover clock ratios up to
-       2 (3 for the clock controller).
+   * - The formal proofs of the access handshake are bounded, at 64 steps for
+       all seven properties and at 80 steps for four of them.
+     - abc pdr did not converge. A flush after a reset in mid-access and the
+       access that follows it need about 120 steps, so beyond the bounds they
+       are shown by simulation only (the random-stimulus bench and the
+       top-level reset tests). The proofs cover clock ratios up to 2 (3 for
+       the clock controller).
    * - The sweeps of ``reset_write_cut`` and ``reset_read_ack`` passed on the
        design before the flush handshake as well.
      - They have not been shown to find the faults of DR-11 and DR-12 in a
