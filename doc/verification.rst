@@ -570,9 +570,7 @@ in Update-IR, Update-DR or Test-Logic-Reset, a rising edge of ``tck`` entering
 or leaving an update state, a rising edge of ``bist_clk``, and changes of
 ``core_out``, ``core_oe`` and ``pad_in``. Each output is allowed the events of
 the pin control timing table for the instruction in effect at the change.
-``core_in`` may also change at the falling edge of ``tck`` in Update-DR under
-an isolating instruction, where the pin table gives it the input cell's update
-stage. Changes while ``trst_n`` is low or at its falling edge are not judged,
+Changes while ``trst_n`` is low or at its falling edge are not judged,
 and its release may change nothing.
 
 ``bsr_pin_timing`` drives 300 random steps: loads of a random instruction (the
@@ -1126,6 +1124,23 @@ watchdog.
 
 Every ``dom_clk`` pulse is checked throughout to come whole from one of its
 two clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - The ten lines of ``race_*`` and ``capture_fault_*`` in ``dv/tests.list``
+       in the four-state simulator, and ``race_mode_start`` with seed 220 and
+       ``race_start_command`` with seeds 224 and 225
+     - All pass
+   * - The same ten lines in Verilator
+     - All pass, the longest being ``race_start_command`` in the large build
+       at 27 to 31 s
+   * - ``lbist`` (seeds 20, 21 and 22 with L = 1), ``cs_random`` (70),
+       ``cs_encode`` (76) and ``cs_mask_code`` (79) with the model of the ring
+       form and of the registered commands, in both simulators
+     - All pass
 
 On the register file before the rules of DR-13, ``race_mode_start`` failed in
 the small build: with TEST_MODE = 0 from the TAP and START from the APB, both
