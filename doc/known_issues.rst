@@ -100,11 +100,12 @@ Weaknesses
        is shown by simulation (``review_late_ack``,
        ``review_tap_reset_access``) only. The proofs cover clock ratios up to
        2 (3 for the clock controller).
-   * - The sweeps of ``reset_write_cut`` and ``reset_read_ack`` passed on the
-       design before the flush handshake as well.
-     - They have not been shown to find the faults of DR-11 and DR-12 in a
-       design that has them. No mutant of the holding flops or of the response
-       register has been run against them.
+   * - The checks of ``reset_write_cut`` do not see APB holding flops cleared
+       by ``presetn``.
+     - A planted fault of that kind failed the runs only through the design's
+       own payload assertion. A TAP payload taken from the shift register
+       passed the test, and the check added for it in ``reset_first_access``
+       has not been run on that fault.
    * - ``reset_first_access`` reaches the bound of the first TAP access after
        Test-Logic-Reset only through the normal bound.
      - The host needs an IR scan of about 60 TCK cycles after Test-Logic-Reset

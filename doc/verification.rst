@@ -1176,7 +1176,11 @@ no part there and at 1 GHz they take most of the simulation time.
        and the bound is 22 TCK and 14 ``bist_clk`` periods (24 Run-Test/Idle
        cycles). The status is captured after 1, 2 and more Run-Test/Idle cycles
        until it is OK, which is printed, and then twice at the bound, where it
-       must be OK (DR-15)
+       must be OK. After Test-Logic-Reset two more writes follow with
+       ``bist_clk`` held from before the reset, so the flush closes only after
+       the write's Update-DR, while the next scan shifts a write of another
+       register. The first write must apply its own payload, and the next one
+       its own after its Update-DR (DR-15, DR-11)
    * - ``clock_fault_lbist``
      - The faulted domain (``+fault_domain``, default 1) is the lowest enabled
        domain and captures with 4 pulses, so its request rises as the window
@@ -1265,13 +1269,23 @@ how often each occurred. The figures below are from the runs of
      - The stuck mode change was reported 1031 to 1037 ``bist_clk`` cycles
        after its write completed
 
+Three faults were planted, each in a copy of the design with the flush
+handshake, and the listed runs of these tests were run on them in the
+four-state simulator. Read data cleared by ``bist_rst_n`` failed
+``reset_read_ack`` in the three runs tried. APB holding flops cleared by
+``presetn`` failed both ``reset_write_cut`` runs at 50 MHz, but through the
+design's own payload assertion, and the test's checks passed. A TAP requester
+that took its payload from the shift register instead of the update stage
+passed ``reset_write_cut``, and the held-flush writes of
+``reset_first_access`` were added for it afterwards. They have not been run
+on that fault.
+
 On the design before these fixes (the clock controller with one watchdog and
 no run end on a domain fault), ``clock_fault_lbist``, ``clock_fault_cs`` and
 ``clock_fault_mode`` failed: TEST_ACTIVE read 1 while the faulted domain's
 handshake was open, compressed scan stayed busy after the fault, and a window
 longer than the watchdog still set CAPTURE_TIMEOUT. The access tests passed
-on the design before the flush handshake as well, so they have not been shown
-to find the faults of DR-11 and DR-12 in a design that has them.
+on the design before the flush handshake as well.
 
 Compressed-scan tests
 ---------------------

@@ -449,6 +449,59 @@
     return 22 + (28 * bist_half + 2 * tck_half - 1) / (2 * tck_half);
   endfunction
 
+  // First TAP write after Test-Logic-Reset with bist_clk held, so that the flush closes while the
+  // next scan shifts a different payload through the data register. The write must apply its own
+  // payload, which the next scan's Update-DR would then overwrite.
+  task automatic first_access_tap_held(string source);
+    logic [31:0] value = $urandom | 32'h0001_0000;
+    logic [63:0] data_in = {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_SEED_LO), value};
+    logic [63:0] next_in = {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_SEED_HI), ~value};
+    logic [31:0] rdata;
+    bit error;
+    int cycles;
+    logic bit_out;
+    review_write_ok(ADDR_SEED_LO, ~value, "held flush");
+    review_write_ok(ADDR_SEED_HI, value, "held flush");
+    @(negedge bist_clk);
+    bist_clock_run = 1'b0;
+    if (source == "trst") begin
+      tms = 1'b1;
+      trst_n = 1'b0;
+      #3000;
+      trst_n = 1'b1;
+      tap_state = TAP_RESET;
+      tap_ir = IR_IDCODE;
+    end else begin
+      tap_reset_by_tms();
+    end
+    tap_set_ir(IR_REG_ACCESS);
+    tap_walk(TAP_SHIFT_DR, 1'b0);
+    for (int i = 0; i < REG_ACCESS_DR_WIDTH; i++)
+      tap_step(i == REG_ACCESS_DR_WIDTH - 1, data_in[i], bit_out);
+    tap_move(1'b1);
+
+    // the next scan is half shifted when bist_clk restarts, and waits in Pause-DR
+    tap_walk(TAP_SHIFT_DR, 1'b0);
+    for (int i = 0; i < REG_ACCESS_DR_WIDTH / 2; i++) tap_step(1'b0, next_in[i], bit_out);
+    bist_clock_run = 1'b1;
+    for (int i = REG_ACCESS_DR_WIDTH / 2; i < REG_ACCESS_DR_WIDTH; i++)
+      tap_step(i == REG_ACCESS_DR_WIDTH - 1, next_in[i], bit_out);
+    tap_move(1'b0);
+    review_apb_raw(1'b0, ADDR_SEED_LO, 32'd0, rdata, error, cycles);
+    check(!error && rdata === value,
+          $sformatf("first tap write after %s with the flush held: SEED_LO %08h error %0d, expected %08h",
+                    source, rdata, error, value));
+    review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, rdata, error, cycles);
+    check(!error && rdata === value,
+          $sformatf("first tap write after %s with the flush held: SEED_HI %08h, expected %08h",
+                    source, rdata, value));
+
+    // the waiting scan then writes SEED_HI
+    tap_walk(TAP_UPDATE_DR, 1'b0);
+    tap_idle(tap_access_idle());
+    review_expect_value(ADDR_SEED_HI, ~value, "held flush, next scan");
+  endtask
+
   task automatic test_reset_first_access();
     string source = reset_source();
     int trials = plusarg_int("trials", 8);
@@ -476,6 +529,7 @@
       end
       $display("first tap write after %s, bist_clk half %0d ps: OK from %0d tck, bound %0d",
                source, bist_half, least, bound);
+      if (source != "bist") for (int t = 0; t < 2; t++) first_access_tap_held(source);
     end
   endtask
 
