@@ -603,15 +603,17 @@ Mutation testing
 ``rtl/`` under ``build/mutants/``, and runs the one test named for it in the
 simulator. The table ``dv/mutants.tsv`` holds every fault with its unit, file,
 line, kind (control or data), old text, new text, test and state.
-``scripts/mutants.py draw`` picked the lines once with ``shuf``, 15 from control
-logic (state machines, counters, handshakes and enables) and 15 from the
-datapath, over the units' own files without the package, the wrappers and the
-build tops. It takes each fault from a fixed list of operators: invert a
-condition, swap ``&&`` and ``||``, change a constant by one, swap ``==`` and
-``!=``, drop a term of an XOR, AND or OR, replace a reset value, swap the sides
-of a comparison, drop a negation, and tie a right-hand side to 0. A row leaves
-the table only when it does not build or its line is gone, and later draws only
-add rows.
+``scripts/mutants.py draw`` picks the lines with ``shuf``, from control logic
+(state machines, counters, handshakes and enables) and from the datapath, over
+the units' own files without the packages, the wrappers and the build tops, and
+the table holds 15 of each. It takes each fault from a fixed list of operators:
+invert a condition, swap ``&&`` and ``||``, change a constant by one, swap
+``==`` and ``!=``, drop a term of an XOR, AND or OR, replace a reset value, swap
+the sides of a comparison, drop a negation, and tie a right-hand side to 0. A
+row leaves the table only when it does not build or its line is gone, later
+draws only add rows, and an id that has left is never given again. A row is
+found by its old text, so a line that has moved is still run, and
+``--update`` writes its new line number.
 
 Each test is first run without a fault, and a fault counts only against a test
 that passes. A failing test or the testbench's cycle watchdog kills a mutant. A
@@ -622,6 +624,15 @@ prints one summary line and fails when more than two mutants survive without an
 equivalence proof or a waiver, when more than two are waived, or when a test
 fails without its fault.
 
+A survivor that no test can see is proved equivalent with eqy.
+``make mutants-proofs``, which ``make mutants`` runs first, writes the row's
+copy of ``rtl/`` with ``scripts/mutants.py apply`` and runs
+``dv/equivalence/ID.eqy`` on the unit. A row marked equivalent without that file
+counts as a survivor.
+
+Earlier draws
+~~~~~~~~~~~~~
+
 Three rows of the first draw left the table (one assigned ``'0`` to an
 enumeration and did not build, and the lines of two were rewritten), and three
 more control rows were drawn in their place. The first full run left four
@@ -629,7 +640,37 @@ survivors, each showing a missing check: the mask code faults m10 and m19 (no
 compressed-scan test existed yet), m16 (CTRL.TEST_MODE was never read back) and
 m29 (``tdo`` was not checked outside the shift states). The checks were added
 and the four rows now name ``cs_mask_code``, ``lbist_clock_fault`` and
-``tap_states``. The states in ``dv/mutants.tsv`` after those runs are:
+``tap_states``.
+
+After the changes to the boundary register, the register file and the
+sequencer, the lines of five rows were gone: m04, m30 and m32 in
+``clb_bsr.sv``, m07 in ``clb_csr.sv`` and m13 in ``clb_sequencer.sv``. They left
+the table. Four control rows and one data row (m34 to m38) were drawn in their
+place and committed before they were run. m38, which clears one feedback
+connection of the ring generator, failed the generator's elaboration checks and
+did not build, so it left too and m39 was drawn in its place. The other 25 rows
+were found by their text, 20 of them at a new line, and all were run again.
+
+The APB timer row
+~~~~~~~~~~~~~~~~~
+
+m08 sets the reset value of the APB transfer timer to all ones. The timer is
+loaded on the first cycle of every transfer and is read only while the transfer
+is waiting, which reset clears, so no port can see the change.
+``dv/equivalence/m08.eqy`` proves ``clb_apb_port`` equal to its mutated copy.
+Both copies start from the state that one ``rst_n`` cycle gives, and flops that
+sample an input in that cycle start at zero in both. The timer and its waiting
+flag are kept out of the name matching, so that they stay inside one partition,
+and every partition is proved unbounded with the ``abc pdr`` engine (344
+partitions, about 2.5 minutes with ``make mutants-proofs NPROC=2``). To show
+that the set-up can fail, the same proof was run once with the timer's load
+value raised by one in the copy, and it failed on the time-out partition.
+
+Mutant states
+~~~~~~~~~~~~~
+
+``make mutants NPROC=2`` (with ``make mutants-proofs``) was run on commit
+8800360, after all branches were merged, in about 4 minutes. The states are:
 
 .. list-table::
    :header-rows: 1
@@ -638,15 +679,173 @@ and the four rows now name ``cs_mask_code``, ``lbist_clock_fault`` and
      - Rows
    * - Killed
      - 29
-   * - Waived
+   * - Equivalent
      - 1
+   * - Waived
+     - 0
    * - Survived
      - 0
 
-The waived row (m08) sets the reset value of the APB transfer timer to all ones.
-The timer is loaded on the first cycle of every transfer and is read only while
-the transfer is waiting, which reset clears, so no port can see the change. It
-was judged equivalent by reading the RTL, and no equivalence proof was run.
+The rows, each with the test that was run against it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Kind
+     - Test
+     - State
+   * - m01
+     - access
+     - control
+     - ``engine_reset_pulse/small/14``
+     - killed
+   * - m02
+     - clock controller
+     - control
+     - ``lbist/small/20``
+     - killed
+   * - m03
+     - sequencer
+     - control
+     - ``lbist/small/32``
+     - killed
+   * - m06
+     - tap
+     - control
+     - ``lbist/small/39``
+     - killed
+   * - m08
+     - apb port
+     - control
+     - ``reset_alone/small/12``
+     - equivalent
+   * - m09
+     - csr
+     - control
+     - ``lbist_stop_slow_domain/small/56``
+     - killed
+   * - m10
+     - xmask
+     - control
+     - ``cs_mask_code/small/79``
+     - killed
+   * - m12
+     - tap
+     - control
+     - ``engine_reset_pulse/small/14``
+     - killed
+   * - m15
+     - sequencer
+     - control
+     - ``unit/sequencer``
+     - killed
+   * - m16
+     - csr
+     - data
+     - ``lbist_clock_fault/small/52``
+     - killed
+   * - m17
+     - csr
+     - data
+     - ``reg_write_read/small/2``
+     - killed
+   * - m18
+     - csr
+     - data
+     - ``reg_write_read/small/2``
+     - killed
+   * - m19
+     - xmask
+     - data
+     - ``cs_mask_code/small/79``
+     - killed
+   * - m20
+     - bsr
+     - data
+     - ``bsr_ac_train/large/11``
+     - killed
+   * - m21
+     - bsr
+     - data
+     - ``bsr_cell_order/large/5``
+     - killed
+   * - m22
+     - sequencer
+     - data
+     - ``unit/sequencer``
+     - killed
+   * - m23
+     - csr
+     - data
+     - ``reg_write_read/small/2``
+     - killed
+   * - m24
+     - xmask
+     - data
+     - ``lbist/small/20``
+     - killed
+   * - m25
+     - bsr
+     - data
+     - ``bsr_cell_order/large/5``
+     - killed
+   * - m26
+     - csr
+     - data
+     - ``reg_write_read/small/2``
+     - killed
+   * - m27
+     - csr
+     - data
+     - ``reg_write_read/small/2``
+     - killed
+   * - m28
+     - compactor
+     - data
+     - ``lbist/small/20``
+     - killed
+   * - m29
+     - tap
+     - data
+     - ``tap_states/small/6``
+     - killed
+   * - m31
+     - bsr
+     - control
+     - ``bsr_ac_train/large/11``
+     - killed
+   * - m33
+     - sequencer
+     - control
+     - ``lbist/small/32``
+     - killed
+   * - m34
+     - tap
+     - control
+     - ``tap_instructions/small/7``
+     - killed
+   * - m35
+     - sequencer
+     - control
+     - ``unit/sequencer``
+     - killed
+   * - m36
+     - sequencer
+     - control
+     - ``unit/sequencer``
+     - killed
+   * - m37
+     - clock controller
+     - control
+     - ``unit/clock_controller``
+     - killed
+   * - m39
+     - low toggle
+     - data
+     - ``lbist/small/28``
+     - killed
 
 Formal proofs
 -------------
