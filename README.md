@@ -73,6 +73,6 @@ Each figure names the make target that measured it. Targets are those of the spe
 | LBIST run length against 6 + S + P(L + 2S + W) + L | exact | every run | every run | `make test` (`lbist`, RUN_CYCLES) |
 | minimum phase separation of the phase shifter outputs (cycles) | at least 4,111 | 88,568,332,018,364 | 358,776,460,562,867 | `make test` (galois check) |
 | line and branch coverage of `rtl/` | at least 90 % | 98.4 % lines, 98.3 % branches (both builds merged) | | `make coverage` |
-| mutants killed of 30 | at most 2 survivors | 29 killed, 1 waived | | `make mutants` |
+| mutants killed of 30 | at most 2 survivors | 29 killed, 1 proved equivalent | | `make mutants` |
 
 `make synth` also has `synth-equiv`, which proves the small build's netlist equal to its RTL, and `synth-gate-sim`, which releases the small netlist from reset from unknown values and checks that every control output is known. Place and route (`make pnr`) is not built yet.
