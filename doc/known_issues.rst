@@ -49,10 +49,10 @@ Weaknesses
        rule off. The clock gates that synthesis adds to the small build are
        therefore checked for function, and by the gate-level runs, but not for
        glitches.
-   * - The netlists run one top-level test, without timing.
+   * - The netlists run one top-level test in a make target, without timing.
      - ``make synth-gate-test`` runs ``lbist`` on the synthesized netlists
-       with the typical-corner cell models and no delays. The routed netlists
-       are not simulated.
+       with the typical-corner cell models and no delays. Six more runs passed
+       when started by hand. The routed netlists are not simulated.
    * - The layout's DRC is the router's own.
      - The merged GDS of ``make pnr`` is not checked by a separate DRC or LVS
        run.
@@ -100,11 +100,12 @@ Weaknesses
        are shown by simulation only (the random-stimulus bench and the
        top-level reset tests). The proofs cover clock ratios up to 2 (3 for
        the clock controller).
-   * - The sweeps of ``reset_write_cut`` and ``reset_read_ack`` passed on the
-       design before the flush handshake as well.
-     - They have not been shown to find the faults of DR-11 and DR-12 in a
-       design that has them. No mutant of the holding flops or of the response
-       register has been run against them.
+   * - The checks of ``reset_write_cut`` do not see APB holding flops cleared
+       by ``presetn``.
+     - A planted fault of that kind failed the runs only through the design's
+       own payload assertion. A TAP payload taken from the shift register
+       passed the test, and the check added for it in ``reset_first_access``
+       has not been run on that fault.
    * - ``reset_first_access`` reaches the bound of the first TAP access after
        Test-Logic-Reset only through the normal bound.
      - The host needs an IR scan of about 60 TCK cycles after Test-Logic-Reset
@@ -113,8 +114,6 @@ Weaknesses
    * - Compressed-scan capture with live pins is not tested.
      - The tests load CLAMP so that ``core_in`` stays 0, which the model
        assumes.
-   * - The mutant m08 is waived as equivalent without a proof.
-     - It was judged equivalent by reading the RTL.
    * - ``make ci-full`` has not been timed as a whole.
      - It was not run on the shared machine. Its test runs and compiles were
        timed in parts, as ``doc/verification.rst`` gives.
