@@ -983,8 +983,8 @@ part of ``review_reset_read``, TCK running (0) or stopped (1) in
 ``review_tap_reset_access``, and one reset (0 to 2) of ``reset_alone``. On the design with the flush
 handshake every listed run of this section, ``reset_alone``,
 ``engine_reset_pulse``, ``slow_tester`` and ``apb_bist_clk_stopped`` passes in
-both simulators and both builds, and each Verilator run takes at most 12 s of
-wall time, except ``reset_alone`` with 32 s in the large build.
+both simulators and both builds, and each Verilator run takes at most 10 s of
+wall time, except ``reset_alone`` with 18 to 22 s in the large build.
 
 A sweep only shows something if it reaches both outcomes, so the tests print
 how often each occurred.
@@ -1233,7 +1233,7 @@ watchdogs and the run end on a domain fault. The sweeps of ``reset_write_cut``
 and ``reset_read_ack`` also passed whole in both builds with seeds 21 and 22,
 and the clock-fault tests with ``+stop_at`` from 0 to 8 ns and several
 ``+resume`` values in both builds, and every listed run with its seed moved by
-1000 and by 2000. In Verilator the 39 runs pass in their builds, each in 8 s of
+1000 and by 2000. In Verilator the 39 runs pass in their builds, each in 6 s of
 wall time or less on the shared machine.
 
 A sweep only shows something if it reaches both outcomes, so the tests print
