@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it,
 with only the requirements and the plan in hand. They worked concrete cases
 through it and reported the faults they could show. A second review of the plan
-added six more cases, and the implementation found one more. The revised plan
+added six more cases, and the implementation found three more. The revised plan
 was reviewed again in the same way, and a review of the code of the first full
 design added eleven cases. Every row gives
 the failing case, its severity, the fix now in the design, and the test or run
@@ -158,13 +158,14 @@ Second review
        which is then lost. A short ``presetn`` pulse allows the same.
      - high
      - A requester that times out holds its request until the engine answers or
-       resets and discards that answer. A requester reset also resets that
-       master's responder in the engine, so no acknowledge from before it can
-       arrive. The first fix for the reset half, one discarded read after the
-       requester reset, was shown insufficient by the formal proof (a stale
-       acknowledge completed the read and the next access took the read's).
+       resets and discards that answer. After a requester reset a flush
+       handshake clears that master's responder in the engine before the next
+       access, so no acknowledge from before the reset can complete it (CR-4).
+       Two earlier fixes for the reset half were replaced: one discarded read
+       after the requester reset, which the formal proof showed insufficient,
+       and an asynchronous clear of the responder by the requester's reset.
      - ``review_late_ack``, ``review_tap_reset_access``, formal proof of the
-       handshake with resets of both sides (bounded, 100 steps)
+       handshake with resets of both sides (bounded, 64 steps)
    * - R2-4
      - In compressed mode the shifting of a new load could begin before
        ``cut_scan_en`` had settled after the capture.
@@ -389,3 +390,28 @@ Found in implementation
        idle again.
      - sequencer and clock controller unit testbenches (stopped clock in a
        capture, restart near the watchdog limit)
+   * - IM-2
+     - The engine-reset flag is cleared only after the flush, as the plan has
+       it. A second short ``bist_rst_n`` pulse that lands while the flush runs
+       is then lost to the requester, and that master waits for ever.
+     - high
+     - The requester clears the flag once its request and the acknowledge are
+       low, waits until it reads clear, and only then raises the flush
+       request, so a later pulse sets the flag again and gives a second flush.
+     - ``engine_reset_pulse``, ``reset_first_access``, access proofs
+       ``progress_bounded`` (bounded)
+   * - IM-3
+     - One flag cannot tell an engine reset just before an access is taken
+       from one just after it, so ending every access in flight with an error,
+       as the plan has it, can report an error for an access that is then
+       executed after the reset.
+     - medium
+     - The engine keeps a serve toggle that the flush clears and the reset does
+       not. An access whose reset lands before the next edge of its master's
+       clock after the take, and that the engine had not served, is issued
+       again after the flush and executed once. The specification's table of
+       resets in mid-access gives this outcome, and the known-issues list
+       records the departure from the plan.
+     - ``review_reset_read``, ``review_reset_tap_write``, ``reset_read_ack``,
+       access proofs ``executed_at_most_once`` and
+       ``never_executed_after_failure`` (bounded)
