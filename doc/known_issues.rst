@@ -77,10 +77,6 @@ Weaknesses
        synchronizer.
      - The receivers must hold their outputs stable around the rising edge of
        ``tck`` in Capture-DR.
-   * - A domain still faulted when a later capture window reaches it is not
-       skipped.
-     - It blocks the domains after it, and that window ends in
-       CAPTURE_TIMEOUT.
    * - ``clb_sync``'s simulation model draws its extra cycle once per vector,
        not per bit.
      - Multi-bit synchronizers carry only quasi-static values, so a per-bit
@@ -106,11 +102,22 @@ Weaknesses
        own payload assertion. A TAP payload taken from the shift register
        passed the test, and the check added for it in ``reset_first_access``
        has not been run on that fault.
-   * - ``reset_first_access`` reaches the bound of the first TAP access after
-       Test-Logic-Reset only through the normal bound.
+   * - ``reset_first_access`` does not approach the bound of the first TAP
+       access after Test-Logic-Reset.
      - The host needs an IR scan of about 60 TCK cycles after Test-Logic-Reset
-       before the first REG_ACCESS Update-DR, which outlasts the flush, so the
-       stated limit of 10 TCK and 8 ``bist_clk`` periods is not approached.
+       before the first REG_ACCESS Update-DR, which outlasts the flush.
+   * - An access whose engine reset lands after the take and before the next
+       edge of its master's clock may be executed after the reset.
+     - The architecture ends every access in flight at the engine-reset flag
+       with an error. One flag cannot tell a reset just before the take from
+       one just after it, so such an access, if the engine had not served it,
+       is issued again after the flush and executed once. The specification's
+       table of resets in mid-access gives this outcome.
+   * - The engine-reset flag is cleared before the flush, not after it.
+     - The architecture clears it only after the engine has been seen out of
+       reset. Clearing it once request and acknowledge are low, and then
+       running the flush, keeps a second short pulse from being lost, which
+       could otherwise stop that master for good.
    * - Compressed-scan capture with live pins is not tested.
      - The tests load CLAMP so that ``core_in`` stays 0, which the model
        assumes.
