@@ -592,9 +592,11 @@ the testbench, was reported by the monitor.
 Not yet covered
 ---------------
 
-Compressed scan and boundary scan have no tests yet. The tester driver, the
-``scan_out`` record and the lane receiver inputs are in place for them, and
-``pins_safe`` does not yet load EXTEST.
+Compressed-scan capture with live pins is not tested. The compressed-scan
+tests load CLAMP so that ``core_in`` stays 0, which the model assumes.
+``pins_safe`` holds ``trst_n`` low and loads no instruction. The precedence of
+EXTEST, CLAMP and HIGHZ over the LBIST safe state is tested by
+``review_pins_toggle`` and ``bsr_lbist_safe``.
 
 Mutation testing
 ----------------
