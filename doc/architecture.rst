@@ -126,6 +126,14 @@ the mask and XOR trees are combinational from ``chain_out`` to the compactor
 register. Both paths are kept to a few levels of logic, and the code-mask
 decode is registered so that it is not in the ``chain_out`` path.
 
+The register file decodes each master's request before the arbiter and
+registers START and STOP once, so the sequencer takes them one cycle after
+they are served and the access decode and the sequencer's next-state logic lie
+in different cycles. An accepted START counts as busy from the next cycle.
+The sequencer registers its configuration compares and holds its phases in
+one-hot flops, which keeps every ``bist_clk`` path at synthesis well inside
+the 15 percent margin.
+
 Clock domain crossings
 ----------------------
 
@@ -185,31 +193,38 @@ so every flop's next state equals its reset state at the first edge.
 Reset-safe register access
 --------------------------
 
-Each requester presents one access at a time as a request level with a stable
-payload. The engine's responder synchronizes the request with flops that reset
-high and executes only after it has seen the request low since its own reset
-(the armed state, reported back to the requester). This stops a request that
-was high across a reset from running twice. The requester keeps an
-engine-reset flag that ``bist_rst_n`` sets asynchronously. The flag reaches the
-requester's logic only through a synchronizer, and it clears only once the
-request is low, the acknowledge is low and the engine has armed again. The
-responder's read-data and error registers are not reset, so a response that is
-being taken stays stable while the reset lands.
+Each requester presents one access at a time as a request level with a
+payload from holding flops. The holding flops have no reset and load only in
+the cycle the request rises, so the engine never serves an old request with a
+new or cleared payload. The engine's responder synchronizes the request with
+flops that reset high and executes only after it has seen the request low
+(the armed state, reported back to the requester). Its read-data and error
+registers have no reset and change only when a request is served, so a
+response that is being taken stays stable while a reset lands.
 
-Each responder is reset by the engine reset and by the reset of its own master,
-combined in ``clb_csr`` and released on ``bist_clk`` through ``clb_reset_sync``.
-The APB port drives its own reset, and the TAP drives ``trst_n`` gated by a
-registered Test-Logic-Reset flag, so Test-Logic-Reset acts on the handshake as
-``trst_n`` does. A master reset therefore clears the acknowledge and the armed
-state in the engine at once. A request that it drops has been executed before
-that moment or is never executed, and no acknowledge from before the reset can
-arrive afterwards. The requester's armed synchronizer is cleared by its own
-reset and by the engine reset, so it issues nothing until the responder has
-armed again after both. No read is needed after a master reset to absorb a
-late acknowledge.
+No engine flop is cleared by ``presetn``, ``trst_n`` or Test-Logic-Reset. A
+master's reset reaches the engine only as a flush request, a level that the
+requester raises after its own reset. The responder synchronizes it, clears
+its request, acknowledge and armed state synchronously, and answers with a
+flush acknowledge. The requester then drops the flush request, and the
+responder arms again once it has seen both the flush request and the access
+request low. Until the flush has closed the requester trusts neither
+acknowledge nor armed. A write is therefore applied to every bit of its
+register in one ``bist_clk`` cycle or not at all, and a request dropped by the
+master's reset was executed once before the flush or never.
+
+On the requester side only the engine-reset flag takes ``bist_rst_n``. It is
+set asynchronously however short the pulse, read through a synchronizer, and
+cleared once the request and the acknowledge are low. The requester then runs
+a flush, which confirms that the engine is out of reset, so a second pulse
+during the recovery sets the flag again and is never lost. An access that the
+engine had not served when the reset landed, within one requester clock of
+the take, is issued again after the flush. The engine keeps a serve toggle,
+cleared by the flush and not by the reset, so an access it had served is
+never executed a second time and ends with an error instead.
 
 A requester that times out holds its request until the engine answers or
-resets. With ``bist_clk`` stopped, a responder in reset never arms, and an APB
+resets. With ``bist_clk`` stopped, the responder never arms, and an APB
 access ends with its time-out.
 
 Clock controller
