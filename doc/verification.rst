@@ -134,9 +134,10 @@ goes to the simulator's own seed option. A Verilator run stops at its first
 error with a non-zero exit and no result line, so an assertion of the design
 fails the run in both simulators. Most runs set ``+clb_sync_random``, which makes
 every synchronizer add a random third cycle. The notes in ``tools/`` give the
-simulator commands. A run fails after 600 s and a compile after 1800 s
-(``TEST_TIMEOUT`` and ``COMPILE_TIMEOUT``), and the runner names every run that
-took more than a third of its time-out.
+simulator commands. A run fails after 600 s, and a compile or a whole step
+(lint, elab, the proofs, the mutants) after 1800 s (``TEST_TIMEOUT`` and
+``COMPILE_TIMEOUT``). The runner names every run and step that took more than
+a third of its time-out.
 
 LBIST runs take their setup from plusargs.
 
@@ -525,7 +526,13 @@ jobs at a time) on the shared machine, with a load average of 5 to 30 on its
 
 Every run took less than a third of its 600 s time-out. A compile has its own
 time-out of 1800 s, because the compile of ``tb`` took up to 729 s on the
-loaded machine. ``make ci-full`` was not run as a whole on the shared machine.
+loaded machine. The proofs took 435 s and the mutants 285 s in the run below,
+so the whole steps share the compiles' time-out.
+
+``.ci/run`` on a clean clone of the merged design, on 8 otherwise idle cores
+with an empty ``HOME``, ran ``make ci-full`` in 8.6 minutes, including the
+Python environment, and ended with 396 passed, 0 failed. Every test run took
+less than a third of its time-out.
 
 Random start state
 ------------------

@@ -88,6 +88,7 @@ class Job:
         self.result = None
         self.detail = ""
         self.seconds = None
+        self.timeout = None
 
 
 def execute(job, timeout, compile_timeout=None):
@@ -97,8 +98,10 @@ def execute(job, timeout, compile_timeout=None):
         return job
     # compiles hold up every run of their testbench, so they get the processor first
     niceness = 0 if job.kind == "compile" else 5
-    if job.kind == "compile" and compile_timeout:
+    # compiles and whole steps such as the proofs are not single tests
+    if job.kind in ("compile", "command") and compile_timeout:
         timeout = compile_timeout
+    job.timeout = timeout
     code, job.seconds = run_command(job.command, job.log_path, timeout, niceness)
     if code is None:
         job.detail = "timed out after %d s" % timeout
@@ -309,8 +312,8 @@ def main():
 
     # runs that leave less than two thirds of the time-out as margin
     for job in run_jobs:
-        if job.seconds is not None and job.seconds > args.timeout / 3:
-            print("SLOW  %-40s %.0f s of %d s" % (job.name, job.seconds, args.timeout), flush=True)
+        if job.seconds is not None and job.seconds > job.timeout / 3:
+            print("SLOW  %-40s %.0f s of %d s" % (job.name, job.seconds, job.timeout), flush=True)
 
     # commands that read the results of the others, one at a time
     for job in after_jobs:
