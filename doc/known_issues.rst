@@ -121,6 +121,3 @@ Weaknesses
    * - Compressed-scan capture with live pins is not tested.
      - The tests load CLAMP so that ``core_in`` stays 0, which the model
        assumes.
-   * - ``make ci-full`` has not been timed as a whole.
-     - It was not run on the shared machine. Its test runs and compiles were
-       timed in parts, as ``doc/verification.rst`` gives.
