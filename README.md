@@ -52,8 +52,15 @@ The tools are listed in `tools/README.rst`, which also says which tool runs each
 | `make ci` | all three, ending on one `N passed, N failed` line |
 | `make coverage` | line and branch coverage of `rtl/` merged from the Verilator runs of `make test`, failing below 90 percent, after a failed test or when data is missing |
 | `make ci-full` | `make ci` with coverage, formal proofs and mutants, again ending on one summary line |
+| `make synth` | synthesis of both builds at the ASAP7 slow corner, with cell count and worst setup slack of every clock |
+| `make pnr` | place and route of each build whole under the stock OpenROAD flow, WC and BC timing, and the routed netlists' equivalence with the RTL (outside CI) |
+| `make synth-equiv`, `synth-gate-sim`, `synth-gate-test` | synthesized netlists of both builds against the RTL, through reset from unknown values, and in one `lbist` run of the top-level testbench |
 
 `make test` creates the Python environment in `.venv/` from `dv/py/requirements.txt` on first use. Top-level tests are listed in `dv/tests.list` and `dv/tests_bsr.list`, one run a line as `NAME BUILD SEED [PLUSARGS]`. Tests named in `dv/known_failures.list` still run and are reported, but do not fail the run. Lines excluded from coverage are listed in `dv/coverage_exclusions.list`, each with its reason. `.ci/run` runs `make ci-full` when the formal and mutant make fragments are present, and `make ci` otherwise.
+
+## Release
+
+This is release 1.0 of the block. Both builds pass `make pnr` and the netlist checks on the RTL of this release, and the known-issues list (`doc/known_issues.rst`) holds no data corruption or hang. The small build misses its area target, which that list gives with its best figure. Sign-off is described in `doc/signoff.rst`.
 
 ## Measured results
 
@@ -61,18 +68,27 @@ Each figure names the make target that measured it. Targets are those of the spe
 
 | result | target | large | small | measured by |
 |---|---|---|---|---|
-| standard cells after synthesis (ASAP7, slow corner) | at most 12,000 / 6,000 | 10,759 | 6,076 (missed) | `make synth` |
-| worst setup slack, bist_clk at 400 MHz | 0 ps or more | 294 ps | 256 ps | `make synth` |
-| worst setup slack, pclk at 250 MHz | 0 ps or more | 1,767 ps | 2,258 ps | `make synth` |
-| worst setup slack, tck at 50 MHz | 0 ps or more | 3,331 ps | 3,175 ps | `make synth` |
-| worst setup slack, func_clk at 1.0 GHz | 0 ps or more | 563 ps | 479 ps | `make synth` |
-| isolated APB access, pclk cycles from PSEL | at most 10 | 10 | 10 | `make test` (`apb_latency`) |
+| standard cells after synthesis (ASAP7, slow corner) | at most 12,000 / 6,000 | 11,533 | 6,092 (missed) | `make synth` |
+| worst setup slack at synthesis, bist_clk at 400 MHz | at least 375 ps (15 % of the period) | 611.5 ps | 639.4 ps | `make synth` |
+| worst setup slack at synthesis, pclk at 250 MHz | 0 ps or more | 2,294.0 ps | 2,453.8 ps | `make synth` |
+| worst setup slack at synthesis, tck at 50 MHz | 0 ps or more | 3,329.4 ps | 2,920.5 ps | `make synth` |
+| worst setup slack at synthesis, func_clk at 1.0 GHz | 0 ps or more | 531.1 ps | 453.1 ps | `make synth` |
+| nets routed, router DRC violations | all, none | 14,512 of 14,512, 0 | 7,638 of 7,638, 0 | `make pnr` |
+| worst setup slack after routing, WC / BC | 0 ps or more | 639.07 / 830.81 ps | 640.42 / 830.32 ps | `make pnr` |
+| worst hold slack after routing, WC / BC | 0 ps or more | 66.21 / 29.52 ps | 53.40 / 24.85 ps | `make pnr` |
+| synthesized and routed netlists equal to the RTL | proved | proved | proved | `make synth-equiv`, `make pnr-equiv` |
+| synthesized netlist leaves reset from unknown values with every control output known | yes | yes | yes | `make synth-gate-sim` |
+| `lbist` run on the synthesized netlist against the model | passes | passes | passes | `make synth-gate-test` |
+| isolated APB access, pclk cycles from PSEL | at most 10 | 10 | 9 | `make test` (`apb_latency`) |
 | back-to-back APB access, pclk cycles each | at most 14 | 12 | 12 | `make test` (`apb_latency`) |
-| worst chain input transition rate at update probability 1/8, 16,384 shifts | at most 7.5 % | 6.5 to 6.9 % | 6.5 to 6.9 % | `make test` (`low_toggle_rate`) |
-| mean chain input transition rate with low-toggle off | about 50 % | 50.0 % | 50.0 % | `make test` (`low_toggle_rate`) |
+| first APB access after `presetn` / `bist_rst_n`, pclk cycles from PSEL | at most 21 / 31 | 14 to 19 / 20 to 27 (both builds, both simulators) | | `make test` (`reset_first_access`) |
+| worst chain input transition rate at update probability 1/8, 16,384 shifts | at most 7.5 % | 6.76 to 6.99 % | 6.62 to 6.71 % | `make test` (`low_toggle_rate`) |
+| mean chain input transition rate with low-toggle off | about 50 % | 49.98 % | 49.98 % | `make test` (`low_toggle_rate`) |
 | LBIST run length against 6 + S + P(L + 2S + W) + L | exact | every run | every run | `make test` (`lbist`, RUN_CYCLES) |
 | minimum phase separation of the phase shifter outputs (cycles) | at least 4,111 | 88,568,332,018,364 | 358,776,460,562,867 | `make test` (galois check) |
-| line and branch coverage of `rtl/` | at least 90 % | 98.4 % lines, 98.3 % branches (both builds merged) | | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90 % | 97.8 % of 1,044 lines, 97.8 % of 1,250 branches (both builds merged) | | `make coverage` |
+| cover points of the test plan | every bin hit | every bin hit in both builds | | `make coverage` |
 | mutants killed of 30 | at most 2 survivors | 29 killed, 1 proved equivalent | | `make mutants` |
+| `make ci-full` from a clean clone, 8 cores | half an hour | 8.6 minutes, 396 passed, 0 failed | | `.ci/run` |
 
-`make synth` also has `synth-equiv`, which proves the small build's netlist equal to its RTL, and `synth-gate-sim`, which releases the small netlist from reset from unknown values and checks that every control output is known. Place and route (`make pnr`) is not built yet.
+`make pnr` lays out each build whole (both are under 40,000 cells) from one `config.mk` per build in `syn/` and the shared constraints `syn/clb.sdc`.
