@@ -10,3 +10,6 @@ sim_unit = poppy sim +incdir+$(dir $(1)) -f $(1) --top $(2) --seed 1
 # elaboration checks
 # $(1) file list, $(2) top
 elab_lint = gatesyn lint --top $(2) --rules chip --no-latches --blackbox clb_clock_gate -f $(1)
+
+# the team's tools that the ci targets call
+TEAM_TOOLS := poppy gatesyn
