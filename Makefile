@@ -28,7 +28,10 @@ COVERAGE_DATA = $(COVERAGE_DIR)/data
 FRAGMENTS := dv/formal/formal.mk dv/mutants.mk tools/synth.mk tools/pnr.mk
 -include $(FRAGMENTS)
 
-.PHONY: ci ci-full lint elab test coverage model venv clean
+.PHONY: ci ci-full lint elab test coverage model venv clean tools-present
+
+tools-present:
+	@for tool in $(TEAM_TOOLS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 
 # the other targets run inside the test runner, so that ci ends on one summary
 ci: RUNNER_EXTRA = --command lint '$(MAKE) --no-print-directory lint' \
