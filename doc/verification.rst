@@ -532,7 +532,9 @@ so the whole steps share the compiles' time-out.
 ``.ci/run`` on a clean clone of the merged design, on 8 otherwise idle cores
 with an empty ``HOME``, ran ``make ci-full`` in 8.6 minutes, including the
 Python environment, and ended with 396 passed, 0 failed. Every test run took
-less than a third of its time-out.
+less than a third of its time-out. After the whole steps were given the
+longer time-out, a second run on a clean clone took 11.1 minutes with the same
+result and no run or step over a third of its time-out.
 
 Random start state
 ------------------

@@ -89,6 +89,6 @@ Each figure names the make target that measured it. Targets are those of the spe
 | line and branch coverage of `rtl/` | at least 90 % | 97.8 % of 1,044 lines, 97.8 % of 1,250 branches (both builds merged) | | `make coverage` |
 | cover points of the test plan | every bin hit | every bin hit in both builds | | `make coverage` |
 | mutants killed of 30 | at most 2 survivors | 29 killed, 1 proved equivalent | | `make mutants` |
-| `make ci-full` from a clean clone, 8 cores | half an hour | 8.6 minutes, 396 passed, 0 failed | | `.ci/run` |
+| `make ci-full` from a clean clone, 8 cores | half an hour | 8.6 and 11.1 minutes in two runs, 396 passed, 0 failed each | | `.ci/run` |
 
 `make pnr` lays out each build whole (both are under 40,000 cells) from one `config.mk` per build in `syn/` and the shared constraints `syn/clb.sdc`.
