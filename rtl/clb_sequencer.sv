@@ -314,32 +314,38 @@ module clb_sequencer
   logic   length_one;
 
   always_comb begin
+    length_next = count_t'(1);
+    length_one  = 1'b1;
     case (phase_next)
-      PHASE_SHIFT: length_next = chain_length;
-      PHASE_LEAD_SETTLE, PHASE_SETTLE_LOW, PHASE_SETTLE_HIGH: length_next = settle_length;
-      PHASE_CAPTURE: length_next = window_length;
-      PHASE_WAIT, PHASE_INIT: length_next = init_length;
-      PHASE_SCAN: begin
-        if (!settle_zero) length_next = settle_length;
-        else if (!window_zero) length_next = window_length;
-        else length_next = init_length;
+      PHASE_SHIFT: begin
+        length_next = chain_length;
+        length_one  = chain_one;
       end
-      default: length_next = count_t'(1);
-    endcase
-  end
-
-  always_comb begin
-    case (phase_next)
-      PHASE_SHIFT: length_one = chain_one;
-      PHASE_LEAD_SETTLE, PHASE_SETTLE_LOW, PHASE_SETTLE_HIGH: length_one = settle_one;
-      PHASE_CAPTURE: length_one = window_one;
-      PHASE_WAIT, PHASE_INIT: length_one = init_one;
-      PHASE_SCAN: begin
-        if (!settle_zero) length_one = settle_one;
-        else if (!window_zero) length_one = window_one;
-        else length_one = init_one;
+      PHASE_LEAD_SETTLE, PHASE_SETTLE_LOW, PHASE_SETTLE_HIGH: begin
+        length_next = settle_length;
+        length_one  = settle_one;
       end
-      default: length_one = 1'b1;
+      PHASE_CAPTURE: begin
+        length_next = window_length;
+        length_one  = window_one;
+      end
+      PHASE_WAIT, PHASE_INIT: begin
+        length_next = init_length;
+        length_one  = init_one;
+      end
+      PHASE_SCAN: begin
+        if (!settle_zero) begin
+          length_next = settle_length;
+          length_one  = settle_one;
+        end else if (!window_zero) begin
+          length_next = window_length;
+          length_one  = window_one;
+        end else begin
+          length_next = init_length;
+          length_one  = init_one;
+        end
+      end
+      default: ;
     endcase
   end
 
