@@ -4,7 +4,7 @@ PNR_DIR := build/pnr
 PNR_CORES ?= 4
 PNR_RESULTS = $(CURDIR)/$(PNR_DIR)/clb_$(1)/results/asap7/clb_$(1)/base
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/$(1)/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/clb_$(1) \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=clb_$(1) WORK_HOME=$(CURDIR)/$(PNR_DIR)/clb_$(1) \
 	OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES) \
 	SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/clb_$(1)/clb_$(1).v \
 	-o $(call PNR_RESULTS,$(1))/1_2_yosys.v -o $(call PNR_RESULTS,$(1))/1_2_yosys.sdc
