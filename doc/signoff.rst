@@ -77,7 +77,7 @@ Layout
 
 ``make pnr`` runs the stock OpenROAD flow on each build from floorplan to
 GDS, with the synthesized netlist in place of the flow's own synthesis. The
-settings are in ``syn/large/config.mk`` and ``syn/small/config.mk``. The core
+settings are in ``syn/config.mk``, which serves both builds. The core
 is square at 50 percent utilization, placement density is 0.60, and hold is
 repaired to a margin of 10 ps. Timing is analyzed at two corners, WC (slow
 libraries, 0.63 V, 100 C) and BC (fast libraries, 0.77 V, 25 C), with the

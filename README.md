@@ -91,4 +91,4 @@ Each figure names the make target that measured it. Targets are those of the spe
 | mutants killed of 30 | at most 2 survivors | 29 killed, 1 proved equivalent | | `make mutants` |
 | `make ci-full` from a clean clone, 8 cores | half an hour | 8.6 and 11.1 minutes in two runs, 396 passed, 0 failed each | | `.ci/run` |
 
-`make pnr` lays out each build whole (both are under 40,000 cells) from one `config.mk` per build in `syn/` and the shared constraints `syn/clb.sdc`.
+`make pnr` lays out each build whole (both are under 40,000 cells) from one configuration, `syn/config.mk`, and one constraint file, `syn/clb.sdc`, shared by both builds.
