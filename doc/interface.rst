@@ -1404,13 +1404,16 @@ functional mode after TEST_MODE was cleared.
 Watchdogs
 ~~~~~~~~~
 
-Each domain has two watchdogs of 1024 ``bist_clk`` cycles, one for the
-test-mode handshake and one for the capture handshake, so one handshake can
-never be reported early because of the other. Each starts in the cycle t given
-below and reports the domain if its handshake is still open in cycle
-t + 1023. CLOCK_ERROR and the domain's DOMAIN_FAULT bit then read 1 from cycle
-t + 1025. A handshake reported once is not reported again until a new edge
-restarts its watchdog.
+Each domain has two watchdogs, one for the test-mode handshake and one for
+the capture handshake, so one handshake can never be reported early because of
+the other. The watchdogs count ticks of one prescaler that every domain
+shares. The prescaler is reset by ``bist_rst_n`` and ticks once every 64
+``bist_clk`` cycles. A watchdog starts in the cycle t given below and reports
+the domain if its handshake is still open in the cycle of the sixteenth tick
+from cycle t on, a tick in cycle t itself counting as the first. That is a
+cycle from t + 960 to t + 1023, depending on the prescaler's phase. CLOCK_ERROR and the domain's DOMAIN_FAULT bit then read
+1 two cycles later, so from a cycle between t + 962 and t + 1025. A handshake
+reported once is not reported again until a new edge restarts its watchdog.
 
 .. list-table::
    :header-rows: 1
