@@ -67,7 +67,7 @@ First review
        only after the return to zero with the engine armed. The APB timeout
        counts from PSEL. Test-Logic-Reset clears the TAP's request side.
      - ``engine_reset_pulse`` (APB write, TAP access with TCK running and
-       stopped), ``review_reset_tap_write`` (the pulse swept across a TAP
+       stopped), ``engine_reset_tap_write`` (the pulse swept across a TAP
        write), ``apb_bist_clk_stopped``, ``reset_alone``, formal proof of the
        handshake (``make formal``)
    * - DR-5
@@ -144,7 +144,7 @@ Second review
      - high
      - ``core_in`` is forced to 0 in LBIST mode with TEST_MODE set, whatever the
        instruction.
-     - ``pins_safe``, ``review_pins_toggle``
+     - ``pins_safe``, ``pins_lbist_toggle``
    * - R2-2
      - A release synchronizer on ``trst_n`` makes the TAP ignore the first two
        TCK edges, so a host that goes straight to Shift-IR walks the
@@ -152,7 +152,7 @@ Second review
      - high
      - The TAP is reset by ``trst_n`` directly. The host holds TMS high at
        release, which keeps every TCK flop at its reset value.
-     - ``bsr_trst_train``, ``review_trst_release``
+     - ``bsr_trst_train``, ``tap_trst_release``
    * - R2-3
      - A late acknowledge from a timed-out write completes the next write,
        which is then lost. A short ``presetn`` pulse allows the same.
@@ -164,7 +164,7 @@ Second review
        Two earlier fixes for the reset half were replaced: one discarded read
        after the requester reset, which the formal proof showed insufficient,
        and an asynchronous clear of the responder by the requester's reset.
-     - ``review_late_ack``, ``review_tap_reset_access``, formal proof of the
+     - ``access_late_ack``, ``tap_reset_write``, formal proof of the
        handshake with resets of both sides (bounded, 64 steps)
    * - R2-4
      - In compressed mode the shifting of a new load could begin before
@@ -180,7 +180,7 @@ Second review
      - high
      - The flag reaches the requester's logic only through a synchronizer, and
        the engine's read-data and error registers are not reset.
-     - ``review_reset_read``
+     - ``engine_reset_read``
    * - R2-6
      - With a 20 ns tester ``bist_clk`` the engine first samples the request
        after the requester has raised it, never sees it low and ignores the
@@ -188,7 +188,7 @@ Second review
      - high
      - The engine reports when it has seen the request low (armed), and the
        requester waits for that before it clears its engine-reset flag.
-     - ``slow_tester``, ``review_slow_tester``
+     - ``slow_tester``, ``slow_tester_release``
 
 Review of the revised plan
 --------------------------
@@ -214,8 +214,8 @@ Review of the revised plan
        either. An assertion holds the payload from request to acknowledge or
        flush acknowledge.
      - ``reset_write_cut`` (``presetn``, ``trst_n`` and TMS swept over the
-       synchronizer window at 2.5 and 20 ns ``bist_clk``), ``review_late_ack``,
-       ``review_tap_reset_access``, access proofs ``never_executed_after_flush``
+       synchronizer window at 2.5 and 20 ns ``bist_clk``), ``access_late_ack``,
+       ``tap_reset_write``, access proofs ``never_executed_after_flush``
        and ``payload_as_issued`` (bounded)
    * - DR-12
      - A read of SIGNATURE is acknowledged 2 ns before a ``bist_rst_n`` pulse,
@@ -226,7 +226,7 @@ Review of the revised plan
        engine-reset flag completes normally. An assertion holds the response
        while the synchronized acknowledge is high.
      - ``reset_read_ack`` (``bist_rst_n`` swept across the acknowledge of a
-       non-zero read from each master), ``review_reset_read``
+       non-zero read from each master), ``engine_reset_read``
    * - DR-13
      - TEST_MODE = 0 from the TAP and START from the APB in the same engine
        cycle start a run while the fast gates reopen.
@@ -310,7 +310,7 @@ the following. Each fix is in the design.
      - high
      - The master's reset reaches the engine only as a synchronized flush
        request, which clears the responder synchronously.
-     - ``reset_write_cut``, ``review_tap_reset_access``, access proofs
+     - ``reset_write_cut``, ``tap_reset_write``, access proofs
        (bounded)
    * - CR-5
      - The requester's armed synchronizer was cleared asynchronously by
@@ -318,7 +318,7 @@ the following. Each fix is in the design.
      - medium
      - On the requester side only the engine-reset flag takes ``bist_rst_n``,
        and it is read through a synchronizer.
-     - ``engine_reset_pulse``, ``reset_read_ack``, ``review_reset_tap_write``
+     - ``engine_reset_pulse``, ``reset_read_ack``, ``engine_reset_tap_write``
    * - CR-6
      - A faulted domain was not skipped in later windows, so the run ended in
        CAPTURE_TIMEOUT, and a withdrawn request gave its pulses on re-entry to
@@ -412,6 +412,6 @@ Found in implementation
        again after the flush and executed once. The specification's table of
        resets in mid-access gives this outcome, and the known-issues list
        records the departure from the plan.
-     - ``review_reset_read``, ``review_reset_tap_write``, ``reset_read_ack``,
+     - ``engine_reset_read``, ``engine_reset_tap_write``, ``reset_read_ack``,
        access proofs ``executed_at_most_once`` and
        ``never_executed_after_failure`` (bounded)

@@ -517,7 +517,7 @@ jobs at a time) on the shared machine, with a load average of 5 to 30 on its
    * - Every run in Verilator with the unit benches, on the merged tree (193
        runs)
      - all pass, 552 s in all, the longest 100 s (unit sequencer bench) and 33 s
-       (``reg_write_read``, large build). ``review_tap_reset_access`` in the
+       (``reg_write_read``, large build). ``tap_reset_write`` in the
        large build, which reached the 600 s time-out before, took 86 s in an
        earlier run
    * - Verilator compiles of ``tb`` (small, large) and ``tb_bsr`` (small,
@@ -605,7 +605,7 @@ Compressed-scan capture with live pins is not tested. The compressed-scan
 tests load CLAMP so that ``core_in`` stays 0, which the model assumes.
 ``pins_safe`` holds ``trst_n`` low and loads no instruction. The precedence of
 EXTEST, CLAMP and HIGHZ over the LBIST safe state is tested by
-``review_pins_toggle`` and ``bsr_lbist_safe``.
+``pins_lbist_toggle`` and ``bsr_lbist_safe``.
 
 Mutation testing
 ----------------
@@ -1102,8 +1102,8 @@ steps, past the first served and completed access. A flush that follows a
 reset in mid-access, and the access after it, need about 120 steps and lie
 beyond both bounds. They are covered by the random-stimulus bench and by the
 top-level reset tests (``reset_write_cut``, ``reset_read_ack``,
-``reset_first_access``, ``engine_reset_pulse``, ``review_late_ack``,
-``review_tap_reset_access``).
+``reset_first_access``, ``engine_reset_pulse``, ``access_late_ack``,
+``tap_reset_write``).
 
 The proofs cover clock ratios up to 2 in either direction. The TAP at its
 nominal 50 MHz against a 400 MHz ``bist_clk`` lies outside that range.
@@ -1111,7 +1111,7 @@ nominal 50 MHz against a 400 MHz ``bist_clk`` lies outside that range.
 Design review tests
 -------------------
 
-The tests in ``dv/tb/tb_tests_review.svh`` cover the cases of the second design
+The tests in ``dv/tb/tb_tests_sweep.svh`` cover the cases of the second design
 review and add timing sweeps to DR-4. They were written from the interface
 specification and the ports of the top alone. Each sweeps the event that the
 review found dangerous across the step it could corrupt, so that the event
@@ -1125,20 +1125,20 @@ signatures against the model.
 
    * - Test
      - Checks
-   * - ``review_pins_toggle``
+   * - ``pins_lbist_toggle``
      - ``pad_in`` takes a new random value every 0.1 to 1.6 ns, on no clock's
        grid, so it also moves inside capture windows. A first LBIST run gives
        the model's signature, which is written as EXPECT for two more runs with
        the same SEED and configuration and a third with EXTEST loaded. Each
        must pass, and ``core_in`` must stay 0 at every change from
        TEST_ACTIVE to the end (R2-1)
-   * - ``review_trst_release``
+   * - ``tap_trst_release``
      - ``trst_n`` is released with TMS high and TCK stopped, the first rising
        edge follows 1 to 10.5 ns later, and TMS 0, 1, 1, 0, 0 goes straight to
        Shift-IR. The IR must capture ``00001``, and IDCODE or BYPASS is loaded
        and its DR scanned. The same follows a ``trst_n`` pulse inside the low
        and inside the high phase of a running TCK (R2-2)
-   * - ``review_late_ack``
+   * - ``access_late_ack``
      - With a 20 ns ``bist_clk`` stopped, an APB write A is issued and the
        clock restarts in one of 21 cycles from 200 to 280 of A. Write B to
        another register, then to A's register, a refused write to ID and a
@@ -1148,7 +1148,7 @@ signatures against the model.
        access phase, is followed at once by a write to the same register,
        which must complete and stand. The ``presetn`` part runs with
        ``bist_clk`` periods of 2.5, 4.02, 6.02, 8 and 20 ns (R2-3)
-   * - ``review_reset_read``
+   * - ``engine_reset_read``
      - SEED_LO holds a known nonzero value. A ``bist_rst_n`` pulse of 1 ns or
        one ``bist_clk`` period is swept in 1 ns steps from five cycles before
        the shortest measured read latency to one cycle after the longest, with
@@ -1160,19 +1160,19 @@ signatures against the model.
        stopped is every pulse, may also leave the read to be served after the
        reset, so OK with 0 is accepted there, and the status is captured after
        the bound of the first access after ``bist_rst_n`` (R2-5)
-   * - ``review_reset_tap_write``
-     - The TAP sweep of ``review_reset_read`` for writes. The status must be
+   * - ``engine_reset_tap_write``
+     - The TAP sweep of ``engine_reset_read`` for writes. The status must be
        OK or ERROR, and the register must read 0 after the reset, so the write
        was not applied after it, except where the pulse came before the next
        rising edge of TCK after the take and the write ended OK, where it must
        read the written value. The next TAP access must succeed (DR-4)
-   * - ``review_slow_tester``
+   * - ``slow_tester_release``
      - With a 20 ns ``bist_clk``, the engine reset is released at ten phases
        and the first APB access follows in the next ``pclk`` cycle. A write
        must complete without error and read back, and a read must return
        ID_CHAINS without error. A TAP write whose Update-DR comes 10 to 25 ns
        after the release must end with status OK and stand (R2-6)
-   * - ``review_tap_reset_access``
+   * - ``tap_reset_write``
      - SEED_LO and SEED_HI hold known values when a TAP write A to SEED_LO is
        cut by Test-Logic-Reset. The reset comes from a 3 ns ``trst_n`` pulse
        at 14 points from the edge that enters Update-DR to past the end of the
@@ -1188,18 +1188,18 @@ signatures against the model.
 
 ``engine_reset_pulse`` places its one-cycle ``bist_rst_n`` pulse at one point of
 a TAP write with TCK running and at one point with TCK stopped.
-``review_reset_tap_write`` and the TAP part of ``review_reset_read`` sweep that
+``engine_reset_tap_write`` and the TAP part of ``engine_reset_read`` sweep that
 point over the whole access for both directions. ``slow_tester`` accepts an
 error on the first APB access after the engine reset and does not check the
-status of the first TAP access, so ``review_slow_tester`` makes both checks
+status of the first TAP access, so ``slow_tester_release`` makes both checks
 strict.
 
 Each test was run in both builds with the seeds of ``dv/tests.list``, in the
 four-state simulator and in Verilator. The four-state simulator also ran every
 test with seeds 201 to 203 and ``+clb_sync_random``. Verilator ran
-``review_late_ack`` only in its earlier form, whose ``presetn`` part used
+``access_late_ack`` only in its earlier form, whose ``presetn`` part used
 ``bist_clk`` at 2.5 and 20 ns and pulses over one edge. Every run passed
-except ``review_late_ack`` with the wider ``presetn`` part, which failed in the
+except ``access_late_ack`` with the wider ``presetn`` part, which failed in the
 small build with seeds 103 and 201 and in the large build with seeds 404 and
 406 of the ten tried, on the design as it then stood. There a ``presetn`` pulse
 over one ``pclk`` edge, 6 or 9 cycles into write A, with ``bist_clk`` at 8 ns,
@@ -1210,19 +1210,19 @@ the register-access proof in `Formal proofs`_. Since each requester reset also
 resets that master's responder in the engine, the test passes with seeds 103,
 113, 201, 202, 203 and 404 in the four-state simulator.
 
-``review_tap_reset_access`` passes in both builds in the four-state simulator
+``tap_reset_write`` passes in both builds in the four-state simulator
 with the seeds of ``dv/tests.list``, on the design before and after that
 change, and also with seeds 501 and 512 after it. Verilator ran it in the small
 build with seeds 108 and 501 after that change, and it passed.
 
-The access tests of this section (``review_late_ack``, ``review_reset_read``,
-``review_reset_tap_write`` and ``review_tap_reset_access``) run the functional
+The access tests of this section (``access_late_ack``, ``engine_reset_read``,
+``engine_reset_tap_write`` and ``tap_reset_write``) run the functional
 clocks at 50 MHz, which play no part in them. With ``+part=N`` these tests and
 ``reset_alone`` run one part: the timeout part (0) or one ``bist_clk`` period of
-the ``presetn`` part (1 to 5) of ``review_late_ack``, the APB (0) or TAP (1)
-part of ``review_reset_read``, TCK running (0) or stopped (1) in
-``review_reset_tap_write``, one ``bist_clk`` period (0 to 2) of
-``review_tap_reset_access``, and one reset (0 to 2) of ``reset_alone``. On the design with the flush
+the ``presetn`` part (1 to 5) of ``access_late_ack``, the APB (0) or TAP (1)
+part of ``engine_reset_read``, TCK running (0) or stopped (1) in
+``engine_reset_tap_write``, one ``bist_clk`` period (0 to 2) of
+``tap_reset_write``, and one reset (0 to 2) of ``reset_alone``. On the design with the flush
 handshake every listed run of this section, ``reset_alone``,
 ``engine_reset_pulse``, ``slow_tester`` and ``apb_bist_clk_stopped`` passes in
 both simulators and both builds, and each Verilator run takes at most 10 s of
@@ -1236,20 +1236,20 @@ how often each occurred.
 
    * - Test
      - Outcomes seen in the sweeps
-   * - ``review_late_ack``
+   * - ``access_late_ack``
      - 6 or 7 of the 21 writes A completed before the timeout, the rest ended
        with PSLVERR
-   * - ``review_reset_read``
+   * - ``engine_reset_read``
      - Between a third and two thirds of the APB reads ended with PSLVERR and
        the rest returned the value. With TCK running 4 or 5 of 18 TAP reads
        ended with ERROR, and with TCK stopped all 16 did
-   * - ``review_reset_tap_write``
+   * - ``engine_reset_tap_write``
      - With TCK running 4 or 5 of 18 TAP writes ended with ERROR, and with TCK
        stopped all 16 did
-   * - ``review_slow_tester``
+   * - ``slow_tester_release``
      - The first APB access after the engine reset completed in 43 to 56
        ``pclk`` cycles with the 20 ns ``bist_clk``
-   * - ``review_tap_reset_access``
+   * - ``tap_reset_write``
      - A was applied in 10 to 12 of the 14 ``trst_n`` cuts at each period. A
        TMS reset applied A in every cut except up to one at 20 ns, because
        Test-Logic-Reset comes three TCK cycles after Update-DR at the

@@ -362,7 +362,7 @@ module tb;
   `TB_TEST(pins_safe)
 
   `include "tb_tests_cs.svh"
-  `include "tb_tests_review.svh"
+  `include "tb_tests_sweep.svh"
   `include "tb_tests_resets.svh"
   `include "tb_tests_race.svh"
   `include "tb_tests_fault.svh"

@@ -92,7 +92,7 @@
     lbist_configure(MASTER_APB, cfg);
 
     // trst_n during a tap write, apb traffic and a run carry on
-    if (review_part(0)) begin
+    if (run_part(0)) begin
       lbist_start(MASTER_APB, cfg);
       start_traffic(1'b1, 1'b0);
       reg_read(MASTER_TAP, ADDR_IRQ_ENABLE, old_value, error);
@@ -113,7 +113,7 @@
     end
 
     // presetn during an apb write, tap traffic and a run carry on
-    if (review_part(1)) begin
+    if (run_part(1)) begin
       lbist_start(MASTER_APB, cfg);
       start_traffic(1'b0, 1'b1);
       apb_read(ADDR_IRQ_ENABLE, old_value, error);
@@ -156,7 +156,7 @@
     end
 
     // bist_rst_n in a run with both masters busy
-    if (review_part(2)) begin
+    if (run_part(2)) begin
       lbist_start(MASTER_APB, cfg);
       start_traffic(1'b1, 1'b1);
       wait_bist_cycles(run_cycles_formula(cfg) / 2);

@@ -74,7 +74,7 @@
         #(restart);
         bist_clock_run = 1'b1;
       end
-      review_tap_cut_write(1'b0, 0, 0, 0, value);
+      cut_tap_write(1'b0, 0, 0, 0, value);
     join
   endtask
 
@@ -90,9 +90,9 @@
     tap_walk(TAP_SHIFT_DR, 1'b0);
     for (int i = 0; i < REG_ACCESS_DR_WIDTH; i++)
       tap_step(i == REG_ACCESS_DR_WIDTH - 1, data_in[i], bit_out);
-    review_tck_cycle(1'b1, 0);
-    review_tck_cycle(1'b1, delay);
-    repeat (4) review_tck_cycle(1'b1, 0);
+    tap_clock_cycle(1'b1, 0);
+    tap_clock_cycle(1'b1, delay);
+    repeat (4) tap_clock_cycle(1'b1, 0);
     check(tap_state == TAP_RESET, "tap table not in Test-Logic-Reset after the cut");
   endtask
 
@@ -115,17 +115,17 @@
     end
 
     // test mode and a run that only shifts, for the START that follows some cuts
-    review_write_ok(ADDR_CTRL, 32'd1 << CTRL_TEST_MODE_BIT, "setup");
+    write_word_ok(ADDR_CTRL, 32'd1 << CTRL_TEST_MODE_BIT, "setup");
     wait_status(STATUS_TEST_ACTIVE_BIT, 1'b1, 100, seen);
     check(seen, "TEST_ACTIVE not set");
-    review_write_ok(ADDR_CHAIN_CFG, 32'd16 | (32'd2 << CHAIN_CFG_SE_SETTLE_LSB), "setup");
-    review_write_ok(ADDR_PATTERN_COUNT, 32'd1000, "setup");
-    review_write_ok(ADDR_CAPTURE_CFG, 32'd8, "setup");
+    write_word_ok(ADDR_CHAIN_CFG, 32'd16 | (32'd2 << CHAIN_CFG_SE_SETTLE_LSB), "setup");
+    write_word_ok(ADDR_PATTERN_COUNT, 32'd1000, "setup");
+    write_word_ok(ADDR_CAPTURE_CFG, 32'd8, "setup");
 
     // span of the sweep
     if (source == "presetn") begin
       for (int i = 0; i < 8; i++) begin
-        review_apb_raw(1'b1, ADDR_SEED_LO, $urandom, rdata, error, cycles);
+        apb_word(1'b1, ADDR_SEED_LO, $urandom, rdata, error, cycles);
         if (cycles > latency) latency = cycles;
       end
       step = bist_half / 8 > 500 ? bist_half / 8 : 500;
@@ -158,8 +158,8 @@
       bit idle;
       bit completed = 1'b0;
       if (!sweep_selected(p)) continue;
-      review_write_ok(ADDR_SEED_LO, value_old, label);
-      review_write_ok(ADDR_SEED_HI, ~value_other, label);
+      write_word_ok(ADDR_SEED_LO, value_old, label);
+      write_word_ok(ADDR_SEED_HI, ~value_other, label);
 
       // cut, then at once the next access from the same master, which is a write of SEED_HI or a
       // START, so that a second execution or a stale payload shows
@@ -168,16 +168,16 @@
           {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_SEED_HI), value_other};
       if (source == "presetn") begin
         cut_apb_write(ADDR_SEED_LO, value_new, at, 1 + p % 2, completed);
-        review_apb_raw(1'b1, int'(next_word[41:32]), next_word[31:0], rdata, error, cycles);
+        apb_word(1'b1, int'(next_word[41:32]), next_word[31:0], rdata, error, cycles);
         check(!error, $sformatf("%s: first %s after presetn ended with PSLVERR after %0d pclk",
                                 label, follow_start ? "START" : "write", cycles));
-        review_apb_raw(1'b0, ADDR_SEED_LO, 32'd0, seen_low, error, cycles);
+        apb_word(1'b0, ADDR_SEED_LO, 32'd0, seen_low, error, cycles);
         check(!error, $sformatf("%s: read of SEED_LO ended with PSLVERR", label));
-        review_apb_raw(1'b0, ADDR_STATUS, 32'd0, seen_status, error, cycles);
+        apb_word(1'b0, ADDR_STATUS, 32'd0, seen_status, error, cycles);
       end else begin
         logic [63:0] words[4];
         logic [63:0] captured[4];
-        if (source == "trst") review_tap_cut_write(1'b1, at, 0, 0, value_new);
+        if (source == "trst") cut_tap_write(1'b1, at, 0, 0, value_new);
         else if (bist_half < 5000) cut_tap_write_held(value_new, at);
         else if (p % 2 == 0) cut_tap_write_held(value_new, at / 2);
         else cut_tap_write_late(value_new, at);
@@ -197,17 +197,17 @@
               $sformatf("%s: tap read of SEED_LO status %0d", label, captured[2][33:32]));
         seen_low = captured[2][31:0];
         seen_status = captured[3][31:0];
-        review_apb_raw(1'b0, ADDR_SEED_LO, 32'd0, rdata, error, cycles);
+        apb_word(1'b0, ADDR_SEED_LO, 32'd0, rdata, error, cycles);
         check(!error && rdata === seen_low,
               $sformatf("%s: apb read of SEED_LO %08h, tap read %08h", label, rdata, seen_low));
       end
       check(seen_status[STATUS_BUSY_BIT] === follow_start,
             $sformatf("%s: STATUS %08h after the %s", label, seen_status,
                       follow_start ? "START" : "write"));
-      review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, seen_high, error, cycles);
+      apb_word(1'b0, ADDR_SEED_HI, 32'd0, seen_high, error, cycles);
       check(!error, $sformatf("%s: apb read of SEED_HI ended with PSLVERR", label));
       if (follow_start) begin
-        review_write_ok(ADDR_COMMAND, 32'd1 << COMMAND_STOP_BIT, label);
+        write_word_ok(ADDR_COMMAND, 32'd1 << COMMAND_STOP_BIT, label);
         wait_status(STATUS_BUSY_BIT, 1'b0, 20, idle);
         check(idle, $sformatf("%s: BUSY still set after STOP", label));
       end
@@ -225,11 +225,11 @@
       counts[seen_low === value_new]++;
 
       // nothing applied twice or late
-      review_write_ok(ADDR_SEED_LO, value_later, label);
+      write_word_ok(ADDR_SEED_LO, value_later, label);
       wait_pclk_cycles(40 + 6 * bist_half / pclk_half);
-      review_expect_value(ADDR_SEED_LO, value_later, {label, ", later"});
-      review_expect_value(ADDR_SEED_HI, follow_start ? ~value_other : value_other,
-                          {label, ", later"});
+      expect_word(ADDR_SEED_LO, value_later, {label, ", later"});
+      expect_word(ADDR_SEED_HI, follow_start ? ~value_other : value_other,
+                  {label, ", later"});
     end
     $display("write cut by %s, bist_clk half %0d ps: new value %0d, old value %0d", source,
              bist_half, counts[1], counts[0]);
@@ -246,9 +246,9 @@
     int first;
     int last;
     counts = '{0, 0};
-    review_write_ok(ADDR_SEED_HI, value, "latency");
+    write_word_ok(ADDR_SEED_HI, value, "latency");
     for (int i = 0; i < 12; i++) begin
-      review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, rdata, error, cycles);
+      apb_word(1'b0, ADDR_SEED_HI, 32'd0, rdata, error, cycles);
       if (cycles < shortest) shortest = cycles;
       if (cycles > longest) longest = cycles;
     end
@@ -261,13 +261,13 @@
                                at * pclk_half / 2, bist_half);
       int width = at % 2 == 0 ? 1000 : 2 * bist_half;
       if (!sweep_selected(at - first)) continue;
-      review_write_ok(ADDR_SEED_HI, value, label);
+      write_word_ok(ADDR_SEED_HI, value, label);
       fork
-        review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, rdata, error, cycles);
+        apb_word(1'b0, ADDR_SEED_HI, 32'd0, rdata, error, cycles);
         begin
           wait (psel === 1'b1);
           #(at * pclk_half / 2);
-          review_engine_pulse(width);
+          pulse_bist_reset(width);
         end
       join
       // A pulse before the take leaves a read served after the reset, and one before the next
@@ -285,7 +285,7 @@
               $sformatf("%s: read gave %08h without error after %0d pclk, expected %08h", label,
                         rdata, cycles, value));
       counts[!error]++;
-      review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, rdata, error, cycles);
+      apb_word(1'b0, ADDR_SEED_HI, 32'd0, rdata, error, cycles);
       check(!error && rdata === 32'd0,
             $sformatf("%s: next read gave %08h error %0d after %0d pclk, expected 0", label,
                       rdata, error, cycles));
@@ -305,7 +305,7 @@
       string label = $sformatf("tap read, bist_rst_n %0d ps after Update-DR, bist_clk half %0d ps",
                                at, bist_half);
       if (!sweep_selected(p)) continue;
-      review_write_ok(ADDR_SEED_HI, value, label);
+      write_word_ok(ADDR_SEED_HI, value, label);
       tap_set_ir(IR_REG_ACCESS);
       fork
         begin
@@ -317,7 +317,7 @@
           wait (tap_updates_dr != updates);
           @(posedge tck);
           #(at);
-          review_engine_pulse(2 * bist_half);
+          pulse_bist_reset(2 * bist_half);
         end
       join
       tap_scan(1'b0, REG_ACCESS_DR_WIDTH, 64'(ADDR_SEED_HI) << DATA_WIDTH, data_out);
@@ -361,7 +361,7 @@
     for (int t = 0; t < trials; t++) begin
       logic [31:0] value = $urandom | 32'h0000_0100;
       bit write = t % 2 == 0;
-      review_write_ok(ADDR_SEED_LO, ~value, source);
+      write_word_ok(ADDR_SEED_LO, ~value, source);
       #(10 * ($urandom % (2 * bist_half / 10)));
       if (source == "presetn") begin
         presetn = 1'b0;
@@ -373,14 +373,14 @@
       @(negedge pclk);
       if (source == "presetn") presetn = 1'b1;
       else bist_rst_n = 1'b1;
-      review_apb_raw(write, write ? ADDR_SEED_LO : ADDR_ID_CHAINS, value, rdata, error, cycles);
+      apb_word(write, write ? ADDR_SEED_LO : ADDR_ID_CHAINS, value, rdata, error, cycles);
       check(!error && (write || rdata === id_chains_value()),
             $sformatf("first apb %s after %s: error %0d data %08h after %0d pclk",
                       write ? "write" : "read", source, error, rdata, cycles));
       check(cycles <= bound,
             $sformatf("first apb access after %s took %0d pclk, bound %0d", source, cycles,
                       bound));
-      if (write && !error) review_expect_value(ADDR_SEED_LO, value, source);
+      if (write && !error) expect_word(ADDR_SEED_LO, value, source);
       if (cycles > longest) longest = cycles;
       if (cycles < shortest) shortest = cycles;
     end
@@ -426,8 +426,7 @@
     tap_scan(1'b0, REG_ACCESS_DR_WIDTH, 64'(ADDR_ID) << DATA_WIDTH, data_out);
     tap_idle(tap_access_idle());
     status = data_out[33:32];
-    if (status == ACCESS_OK) review_expect_value(ADDR_SEED_LO, value, {"first tap write after ",
-                                                                      source});
+    if (status == ACCESS_OK) expect_word(ADDR_SEED_LO, value, {"first tap write after ", source});
     else tap_idle(first_access_bound_tap("bist"));
   endtask
 
@@ -460,8 +459,8 @@
     bit error;
     int cycles;
     logic bit_out;
-    review_write_ok(ADDR_SEED_LO, ~value, "held flush");
-    review_write_ok(ADDR_SEED_HI, value, "held flush");
+    write_word_ok(ADDR_SEED_LO, ~value, "held flush");
+    write_word_ok(ADDR_SEED_HI, value, "held flush");
     @(negedge bist_clk);
     bist_clock_run = 1'b0;
     if (source == "trst") begin
@@ -487,11 +486,11 @@
     for (int i = REG_ACCESS_DR_WIDTH / 2; i < REG_ACCESS_DR_WIDTH; i++)
       tap_step(i == REG_ACCESS_DR_WIDTH - 1, next_in[i], bit_out);
     tap_move(1'b0);
-    review_apb_raw(1'b0, ADDR_SEED_LO, 32'd0, rdata, error, cycles);
+    apb_word(1'b0, ADDR_SEED_LO, 32'd0, rdata, error, cycles);
     check(!error && rdata === value,
           $sformatf("first tap write after %s with the flush held: SEED_LO %08h error %0d, expected %08h",
                     source, rdata, error, value));
-    review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, rdata, error, cycles);
+    apb_word(1'b0, ADDR_SEED_HI, 32'd0, rdata, error, cycles);
     check(!error && rdata === value,
           $sformatf("first tap write after %s with the flush held: SEED_HI %08h, expected %08h",
                     source, rdata, value));
@@ -499,7 +498,7 @@
     // the waiting scan then writes SEED_HI
     tap_walk(TAP_UPDATE_DR, 1'b0);
     tap_idle(tap_access_idle());
-    review_expect_value(ADDR_SEED_HI, ~value, "held flush, next scan");
+    expect_word(ADDR_SEED_HI, ~value, "held flush, next scan");
   endtask
 
   task automatic test_reset_first_access();

@@ -1,44 +1,44 @@
-  // tests of the second design review
+  // timing sweeps of resets, clock stops and pin noise
 
   // +part=N runs one part of a test's sweep, so that each listed run stays short, and without
   // it every part runs
-  function automatic bit review_part(int part);
+  function automatic bit run_part(int part);
     int selected = plusarg_int("part", -1);
     return selected < 0 || selected == part;
   endfunction
 
   // The access tests slow the functional clocks, which play no part in them and at 1 GHz take
   // most of the simulation time.
-  function automatic void review_slow_func_clocks();
+  function automatic void slow_func_clocks();
     for (int d = 0; d < NUM_DOMAINS; d++) set_func_period(d, 20_000 + 40 * d);
   endfunction
 
   // live pins during lbist
-  bit review_core_in_check = 1'b0;
-  bit review_noise_on = 1'b0;
+  bit core_in_check = 1'b0;
+  bit pad_noise_on = 1'b0;
 
-  always @(core_in or review_core_in_check) begin
-    if (review_core_in_check && core_in !== '0)
+  always @(core_in or core_in_check) begin
+    if (core_in_check && core_in !== '0)
       fail($sformatf("core_in %0h at %0t with the pins held safe", core_in, $time));
   end
 
   // The noise changes off every clock grid, so that pad_in also moves inside capture windows.
-  task automatic review_pad_noise();
-    while (review_noise_on) begin
+  task automatic drive_pad_noise();
+    while (pad_noise_on) begin
       #(($urandom % 1500) + 101);
       pad_noise = NUM_IO'($urandom);
     end
   endtask
 
-  task automatic test_review_pins_toggle();
+  task automatic test_pins_lbist_toggle();
     lbist_cfg_t cfg = lbist_cfg_from_plusargs();
     pad_toggle = 1'b1;
-    review_noise_on = 1'b1;
+    pad_noise_on = 1'b1;
     fork
-      review_pad_noise();
+      drive_pad_noise();
     join_none
     enter_test_mode(MASTER_APB, 1'b0);
-    review_core_in_check = 1'b1;
+    core_in_check = 1'b1;
 
     // signature of the configuration
     lbist_run(MASTER_APB, cfg);
@@ -54,15 +54,15 @@
     end
     tap_reset_by_tms();
 
-    review_core_in_check = 1'b0;
-    review_noise_on = 1'b0;
+    core_in_check = 1'b0;
+    pad_noise_on = 1'b0;
     pad_toggle = 1'b0;
   endtask
 
   // first tck edges after trst_n
   // One rising edge with its own timing, tracked like tap_step. It is used only from
   // Test-Logic-Reset, where no shift register moves.
-  task automatic review_tap_edge(bit tms_value, int rise_delay, int high_time);
+  task automatic tap_edge_timed(bit tms_value, int rise_delay, int high_time);
     tms = tms_value;
     #(rise_delay);
     last_tck_rise = $time;
@@ -74,7 +74,7 @@
     tck = 1'b0;
   endtask
 
-  task automatic review_check_dr(logic [IR_WIDTH-1:0] instruction, string label);
+  task automatic check_first_scan(logic [IR_WIDTH-1:0] instruction, string label);
     logic [IR_WIDTH-1:0] captured;
     logic [63:0] data_out;
     logic [63:0] pattern = {$urandom, $urandom};
@@ -94,7 +94,7 @@
     end
   endtask
 
-  task automatic test_review_trst_release();
+  task automatic test_tap_trst_release();
     int gaps[3] = '{10000, 2000, 500};
     logic [IR_WIDTH-1:0] loads[2] = '{IR_BYPASS, IR_IDCODE};
     logic [IR_WIDTH-1:0] captured;
@@ -110,8 +110,8 @@
         #(3 * tck_half);
         trst_n = 1'b1;
         #500;
-        review_tap_edge(1'b0, gaps[g], tck_half);
-        review_check_dr(loads[i], $sformatf("release %0d ps before the first edge", gaps[g] + 500));
+        tap_edge_timed(1'b0, gaps[g], tck_half);
+        check_first_scan(loads[i], $sformatf("release %0d ps before the first edge", gaps[g] + 500));
       end
     end
 
@@ -136,7 +136,7 @@
           #(tck_half - 5000);
           tck = 1'b0;
           last_tck_fall = $time;
-          review_tap_edge(1'b0, tck_half, tck_half);
+          tap_edge_timed(1'b0, tck_half, tck_half);
         end else begin
           #2000;
           tms = 1'b1;
@@ -144,60 +144,60 @@
           #3000;
           trst_n = 1'b1;
           #1000;
-          review_tap_edge(1'b0, tck_half - 6000, tck_half);
+          tap_edge_timed(1'b0, tck_half - 6000, tck_half);
         end
-        review_check_dr(loads[i], $sformatf("trst_n pulse in the %s phase of tck", phase));
+        check_first_scan(loads[i], $sformatf("trst_n pulse in the %s phase of tck", phase));
       end
     end
   endtask
 
   // late acknowledge after an apb timeout
-  task automatic review_apb_raw(bit write, int word_addr, logic [31:0] wdata,
-                                output logic [31:0] rdata, output bit error, output int cycles);
+  task automatic apb_word(bit write, int word_addr, logic [31:0] wdata,
+                          output logic [31:0] rdata, output bit error, output int cycles);
     apb_transfer(write, word_addr * 4, wdata, 4'hF, rdata, error, cycles);
   endtask
 
-  task automatic review_expect_value(int word_addr, logic [31:0] expected, string label);
+  task automatic expect_word(int word_addr, logic [31:0] expected, string label);
     logic [31:0] rdata;
     bit error;
     int cycles;
-    review_apb_raw(1'b0, word_addr, 32'd0, rdata, error, cycles);
+    apb_word(1'b0, word_addr, 32'd0, rdata, error, cycles);
     check(!error && rdata === expected,
           $sformatf("%s: %03h reads %08h error %0d, expected %08h", label, word_addr * 4, rdata,
                     error, expected));
   endtask
 
-  task automatic review_write_ok(int word_addr, logic [31:0] wdata, string label);
+  task automatic write_word_ok(int word_addr, logic [31:0] wdata, string label);
     logic [31:0] rdata;
     bit error;
     int cycles;
-    review_apb_raw(1'b1, word_addr, wdata, rdata, error, cycles);
+    apb_word(1'b1, word_addr, wdata, rdata, error, cycles);
     check(!error, $sformatf("%s: write %03h refused after %0d pclk", label, word_addr * 4, cycles));
   endtask
 
   // follow-up accesses that each show their own response
-  task automatic review_followers(logic [31:0] value_b1, logic [31:0] value_b2, string label);
+  task automatic check_followers(logic [31:0] value_b1, logic [31:0] value_b2, string label);
     logic [31:0] rdata;
     bit error;
     int cycles;
-    review_apb_raw(1'b1, ADDR_SEED_HI, value_b1, rdata, error, cycles);
+    apb_word(1'b1, ADDR_SEED_HI, value_b1, rdata, error, cycles);
     check(!error && cycles <= APB_TIMEOUT_CYCLES,
           $sformatf("%s: write B to SEED_HI error %0d after %0d pclk", label, error, cycles));
-    review_apb_raw(1'b1, ADDR_SEED_LO, value_b2, rdata, error, cycles);
+    apb_word(1'b1, ADDR_SEED_LO, value_b2, rdata, error, cycles);
     check(!error && cycles <= APB_TIMEOUT_CYCLES,
           $sformatf("%s: write B to SEED_LO error %0d after %0d pclk", label, error, cycles));
-    review_apb_raw(1'b1, ADDR_ID, 32'hFFFF_FFFF, rdata, error, cycles);
+    apb_word(1'b1, ADDR_ID, 32'hFFFF_FFFF, rdata, error, cycles);
     check(error, $sformatf("%s: write to ID accepted", label));
-    review_apb_raw(1'b0, ADDR_ID_CHAINS, 32'd0, rdata, error, cycles);
+    apb_word(1'b0, ADDR_ID_CHAINS, 32'd0, rdata, error, cycles);
     check(!error && rdata === id_chains_value(),
           $sformatf("%s: ID_CHAINS reads %08h error %0d", label, rdata, error));
-    review_expect_value(ADDR_SEED_LO, value_b2, label);
-    review_expect_value(ADDR_SEED_HI, value_b1, label);
+    expect_word(ADDR_SEED_LO, value_b2, label);
+    expect_word(ADDR_SEED_HI, value_b1, label);
     wait_pclk_cycles(300);
-    review_expect_value(ADDR_SEED_LO, value_b2, {label, ", later"});
+    expect_word(ADDR_SEED_LO, value_b2, {label, ", later"});
   endtask
 
-  task automatic review_late_ack_timeout();
+  task automatic late_ack_timeout();
     int restarts[] = '{
         200, 216, 220, 222, 224, 226, 228, 230, 232, 236, 240, 248, 252, 254, 255, 256, 257, 258,
         260, 264, 280
@@ -213,8 +213,8 @@
     foreach (restarts[r]) begin
       string label = $sformatf("bist_clk restarted in cycle %0d", restarts[r]);
       value_a = $urandom;
-      review_write_ok(ADDR_SEED_LO, ~value_a, label);
-      review_write_ok(ADDR_SEED_HI, ~value_a, label);
+      write_word_ok(ADDR_SEED_LO, ~value_a, label);
+      write_word_ok(ADDR_SEED_HI, ~value_a, label);
 
       // write A with bist_clk stopped
       @(negedge bist_clk);
@@ -228,13 +228,13 @@
           bist_clock_run = 1'b1;
         end
       join_none
-      review_apb_raw(1'b1, ADDR_SEED_LO, value_a, rdata, error, cycles);
+      apb_word(1'b1, ADDR_SEED_LO, value_a, rdata, error, cycles);
       check(cycles <= APB_TIMEOUT_CYCLES,
             $sformatf("%s: write A took %0d pclk", label, cycles));
       if (error) timed_out++;
 
       // B at once, then A must not come back
-      review_followers($urandom, $urandom, label);
+      check_followers($urandom, $urandom, label);
       wait (bist_clock_run);
     end
     $display("late acknowledge: %0d of %0d writes timed out", timed_out, restarts.size());
@@ -243,13 +243,13 @@
   // short presetn pulse in the middle of a write
   // Clock ratios near 1 are included, because a requester reset is hardest on the handshake
   // when bist_clk is no faster than pclk. Halves of 2010 and 3010 ps keep the edges apart.
-  task automatic review_late_ack_presetn();
+  task automatic late_ack_presetn();
     int halves[5] = '{10000, 4000, 3010, 2010, 1250};
     logic [31:0] value_a;
     logic [31:0] value_b;
     bit completed;
     foreach (halves[h]) begin
-      if (!review_part(1 + h)) continue;
+      if (!run_part(1 + h)) continue;
       bist_half = halves[h];
       wait_bist_cycles(4);
       for (int offset = 0; offset < 28; offset++) begin
@@ -259,7 +259,7 @@
             edges, offset / 2, halves[h]);
         value_a = $urandom;
         value_b = ~value_a;
-        review_write_ok(ADDR_SEED_LO, value_a ^ 32'h5A5A_0000, label);
+        write_word_ok(ADDR_SEED_LO, value_a ^ 32'h5A5A_0000, label);
 
         // write A by hand, cut by presetn
         @(posedge pclk);
@@ -287,27 +287,27 @@
         presetn = 1'b1;
 
         // B at once
-        review_write_ok(ADDR_SEED_LO, value_b, label);
-        review_expect_value(ADDR_SEED_LO, value_b, label);
-        review_followers($urandom, value_b, label);
+        write_word_ok(ADDR_SEED_LO, value_b, label);
+        expect_word(ADDR_SEED_LO, value_b, label);
+        check_followers($urandom, value_b, label);
       end
     end
   endtask
 
-  task automatic test_review_late_ack();
-    review_slow_func_clocks();
-    if (review_part(0)) review_late_ack_timeout();
-    review_late_ack_presetn();
+  task automatic test_access_late_ack();
+    slow_func_clocks();
+    if (run_part(0)) late_ack_timeout();
+    late_ack_presetn();
   endtask
 
   // engine reset around the end of a read
-  task automatic review_engine_pulse(int width);
+  task automatic pulse_bist_reset(int width);
     bist_rst_n = 1'b0;
     #(width);
     bist_rst_n = 1'b1;
   endtask
 
-  task automatic review_reset_read_apb();
+  task automatic engine_reset_read_apb();
     int halves[2] = '{1250, 10000};
     logic [31:0] value;
     logic [31:0] rdata;
@@ -321,11 +321,11 @@
       bist_half = halves[h];
       wait_bist_cycles(4);
       value = $urandom | 32'h8000_0001;
-      review_write_ok(ADDR_SEED_LO, value, "latency");
+      write_word_ok(ADDR_SEED_LO, value, "latency");
       shortest = APB_TIMEOUT_CYCLES;
       longest = 0;
       repeat (12) begin
-        review_apb_raw(1'b0, ADDR_SEED_LO, 32'd0, rdata, error, cycles);
+        apb_word(1'b0, ADDR_SEED_LO, 32'd0, rdata, error, cycles);
         if (cycles < shortest) shortest = cycles;
         if (cycles > longest) longest = cycles;
       end
@@ -338,14 +338,14 @@
                                  at * pclk_half / 2, halves[h]);
         int width = at % 2 == 0 ? 1000 : 2 * bist_half;
         if (at < 0) continue;
-        review_write_ok(ADDR_SEED_LO, value, label);
-        review_expect_value(ADDR_SEED_LO, value, label);
+        write_word_ok(ADDR_SEED_LO, value, label);
+        expect_word(ADDR_SEED_LO, value, label);
         fork
-          review_apb_raw(1'b0, ADDR_SEED_LO, 32'd0, rdata, error, cycles);
+          apb_word(1'b0, ADDR_SEED_LO, 32'd0, rdata, error, cycles);
           begin
             wait (psel === 1'b1);
             #(at * pclk_half / 2);
-            review_engine_pulse(width);
+            pulse_bist_reset(width);
           end
         join
         check(error || rdata === value,
@@ -360,7 +360,7 @@
   endtask
 
   // engine reset during a tap access, tck running and stopped
-  task automatic review_reset_tap(bit write);
+  task automatic engine_reset_tap(bit write);
     logic [31:0] value;
     logic [31:0] rdata;
     logic [63:0] data_in;
@@ -379,7 +379,7 @@
     for (int stopped = 0; stopped < 2; stopped++) begin
       int last = stopped ? 60000 : 140000;
       int step = stopped ? 4000 : 8000;
-      if (write && !review_part(stopped)) continue;
+      if (write && !run_part(stopped)) continue;
       clock = "running";
       if (stopped != 0) clock = "stopped";
       foreach (counts[i]) counts[i] = 0;
@@ -387,7 +387,7 @@
         string label = $sformatf("tap %s, bist_rst_n pulse %0d ps after Update-DR, tck %s",
                                  direction, at, clock);
         value = $urandom | 32'h0000_0101;
-        if (!write) review_write_ok(ADDR_SEED_HI, value, label);
+        if (!write) write_word_ok(ADDR_SEED_HI, value, label);
 
         // start the access, then cut it
         tap_set_ir(IR_REG_ACCESS);
@@ -407,7 +407,7 @@
             wait (tap_updates_dr != updates);
             @(posedge tck);
             #(at);
-            review_engine_pulse(2 * bist_half);
+            pulse_bist_reset(2 * bist_half);
             pulsed = 1'b1;
           end
         join
@@ -429,8 +429,8 @@
                           value));
 
         // applied after the reset only from the window, and the next accesses succeed
-        review_expect_value(ADDR_SEED_HI, write && window && status == ACCESS_OK ? value : 32'd0,
-                            label);
+        expect_word(ADDR_SEED_HI, write && window && status == ACCESS_OK ? value : 32'd0,
+                    label);
         tap_access_raw(1'b0, ADDR_ID_CHAINS, 32'd0, rdata, status);
         check(status == ACCESS_OK && rdata === id_chains_value(),
               $sformatf("%s: next tap read status %0d data %08h", label, status, rdata));
@@ -441,19 +441,19 @@
     end
   endtask
 
-  task automatic test_review_reset_read();
-    review_slow_func_clocks();
-    if (review_part(0)) review_reset_read_apb();
-    if (review_part(1)) review_reset_tap(1'b0);
+  task automatic test_engine_reset_read();
+    slow_func_clocks();
+    if (run_part(0)) engine_reset_read_apb();
+    if (run_part(1)) engine_reset_tap(1'b0);
   endtask
 
-  task automatic test_review_reset_tap_write();
-    review_slow_func_clocks();
-    review_reset_tap(1'b1);
+  task automatic test_engine_reset_tap_write();
+    slow_func_clocks();
+    engine_reset_tap(1'b1);
   endtask
 
   // first access after an engine reset with the tester clock
-  task automatic test_review_slow_tester();
+  task automatic test_slow_tester_release();
     logic [31:0] value;
     logic [31:0] rdata;
     logic [63:0] data_in;
@@ -469,13 +469,13 @@
     for (int phase = 0; phase < 10; phase++) begin
       string label = $sformatf("apb access %0d ps after the engine reset", phase * 2000);
       value = $urandom | 32'h0001_0000;
-      review_engine_pulse(2 * bist_half + phase * 2000);
+      pulse_bist_reset(2 * bist_half + phase * 2000);
       if (phase % 2 == 0) begin
-        review_apb_raw(1'b1, ADDR_SEED_LO, value, rdata, error, cycles);
+        apb_word(1'b1, ADDR_SEED_LO, value, rdata, error, cycles);
         check(!error, $sformatf("%s: first write refused after %0d pclk", label, cycles));
-        review_expect_value(ADDR_SEED_LO, value, label);
+        expect_word(ADDR_SEED_LO, value, label);
       end else begin
-        review_apb_raw(1'b0, ADDR_ID_CHAINS, 32'd0, rdata, error, cycles);
+        apb_word(1'b0, ADDR_ID_CHAINS, 32'd0, rdata, error, cycles);
         check(!error && rdata === id_chains_value(),
               $sformatf("%s: first read gave %08h error %0d after %0d pclk", label, rdata, error,
                         cycles));
@@ -502,16 +502,16 @@
       tap_idle(tap_access_idle());
       status = data_out[33:32];
       check(status == ACCESS_OK, $sformatf("%s: status %0d", label, status));
-      review_expect_value(ADDR_SEED_LO, value, label);
+      expect_word(ADDR_SEED_LO, value, label);
     end
   endtask
 
   // tap reset in the middle of an access
-  bit review_hold_tms = 1'b0;
+  bit tck_hold_tms = 1'b0;
 
-  // one tck cycle that takes tms from review_hold_tms while a trst_n pulse is placed
-  task automatic review_tck_cycle(bit tms_value, int low_extra);
-    tms = review_hold_tms ? 1'b1 : tms_value;
+  // one tck cycle that takes tms from tck_hold_tms while a trst_n pulse is placed
+  task automatic tap_clock_cycle(bit tms_value, int low_extra);
+    tms = tck_hold_tms ? 1'b1 : tms_value;
     #(tck_half + low_extra);
     last_tck_rise = $time;
     tck = 1'b1;
@@ -525,15 +525,15 @@
     tck = 1'b0;
   endtask
 
-  task automatic review_apb_read(int word_addr, output logic [31:0] rdata, output bit error);
+  task automatic apb_word_read(int word_addr, output logic [31:0] rdata, output bit error);
     int cycles;
-    review_apb_raw(1'b0, word_addr, 32'd0, rdata, error, cycles);
+    apb_word(1'b0, word_addr, 32'd0, rdata, error, cycles);
   endtask
 
   // write A to SEED_LO, cut by Test-Logic-Reset at a point given by at (ps after the edge that
   // enters Update-DR, trst_n) or by idle_cycles (tck cycles in Run-Test/Idle before TMS)
-  task automatic review_tap_cut_write(bit by_trst, int at, int idle_cycles, int low_extra,
-                                      logic [31:0] value_a);
+  task automatic cut_tap_write(bit by_trst, int at, int idle_cycles, int low_extra,
+                               logic [31:0] value_a);
     logic [63:0] data_in;
     logic bit_out;
     bit pulsed;
@@ -546,15 +546,15 @@
       pulsed = 1'b0;
       fork
         begin
-          review_tck_cycle(1'b1, 0);
-          while (!pulsed) review_tck_cycle(1'b0, 0);
-          repeat (2) review_tck_cycle(1'b1, 0);
+          tap_clock_cycle(1'b1, 0);
+          while (!pulsed) tap_clock_cycle(1'b0, 0);
+          repeat (2) tap_clock_cycle(1'b1, 0);
         end
         begin
           int updates = tap_updates_dr;
           wait (tap_updates_dr != updates);
           #(at);
-          review_hold_tms = 1'b1;
+          tck_hold_tms = 1'b1;
           tms = 1'b1;
           trst_n = 1'b0;
           #3000;
@@ -562,16 +562,16 @@
           pulsed = 1'b1;
         end
       join
-      review_hold_tms = 1'b0;
+      tck_hold_tms = 1'b0;
     end else begin
-      review_tck_cycle(1'b1, 0);
-      for (int i = 0; i < idle_cycles; i++) review_tck_cycle(1'b0, i == 0 ? low_extra : 0);
-      repeat (5) review_tck_cycle(1'b1, 0);
+      tap_clock_cycle(1'b1, 0);
+      for (int i = 0; i < idle_cycles; i++) tap_clock_cycle(1'b0, i == 0 ? low_extra : 0);
+      repeat (5) tap_clock_cycle(1'b1, 0);
     end
     check(tap_state == TAP_RESET, "tap table not in Test-Logic-Reset after the cut");
   endtask
 
-  task automatic test_review_tap_reset_access();
+  task automatic test_tap_reset_write();
     int halves[3] = '{1250, 4000, 10000};
     int applied[3];
     int kept[3];
@@ -583,7 +583,7 @@
     logic [31:0] rdata;
     logic [63:0] captured[5];
     bit error;
-    review_slow_func_clocks();
+    slow_func_clocks();
     foreach (halves[h]) begin
       int last = 12 * tck_half + 20 * halves[h];
       int step = ((last / 14 + 9) / 10) * 10;
@@ -595,7 +595,7 @@
       end
       for (int kind = 0; kind < 3; kind++) begin
         int points = kind == 1 ? 14 : kind == 2 ? 10 : 6;
-        if (!review_part(h)) continue;
+        if (!run_part(h)) continue;
         for (int p = 0; p < points; p++) begin
           int at = p * step + 10 * ($urandom % (step / 10));
           int low_extra = 10 * ($urandom % (2 * tck_half / 10));
@@ -616,8 +616,8 @@
           value_d = value_a ^ 32'hF0F0_F0F0;
           value_b1 = value_a ^ 32'h0F0F_0000;
           value_b2 = value_a ^ 32'h0000_0F0F;
-          review_write_ok(ADDR_SEED_LO, value_c, label);
-          review_write_ok(ADDR_SEED_HI, value_d, label);
+          write_word_ok(ADDR_SEED_LO, value_c, label);
+          write_word_ok(ADDR_SEED_HI, value_d, label);
 
           // write A, cut by the reset
           // With bist_clk held from before Update-DR, the engine sees A only after the restart,
@@ -632,10 +632,10 @@
                 #(restart);
                 bist_clock_run = 1'b1;
               end
-              review_tap_cut_write(1'b0, 0, 0, 0, value_a);
+              cut_tap_write(1'b0, 0, 0, 0, value_a);
             join
           end else begin
-            review_tap_cut_write(kind == 1, at, p, low_extra, value_a);
+            cut_tap_write(kind == 1, at, p, low_extra, value_a);
           end
 
           // B to the same register and to another at once, A seen through the apb meanwhile
@@ -644,7 +644,7 @@
             begin
               logic [31:0] seen;
               bit seen_error;
-              review_apb_read(ADDR_SEED_LO, seen, seen_error);
+              apb_word_read(ADDR_SEED_LO, seen, seen_error);
               check(!seen_error && (seen === value_a || seen === value_c),
                     $sformatf("%s: SEED_LO is %08h error %0d after the cut, expected %08h or %08h",
                               label, seen, seen_error, value_a, value_c));
@@ -681,17 +681,17 @@
                 (captured[4][33:32] == ACCESS_OK && captured[4][31:0] === value_b2),
                 $sformatf("%s: tap read of SEED_HI status %0d data %08h, expected %08h", label,
                           captured[4][33:32], captured[4][31:0], value_b2));
-          review_apb_read(ADDR_SEED_LO, rdata, error);
+          apb_word_read(ADDR_SEED_LO, rdata, error);
           check(error || rdata === value_b1,
                 $sformatf("%s: apb read of SEED_LO %08h, expected %08h", label, rdata, value_b1));
-          review_apb_read(ADDR_SEED_HI, rdata, error);
+          apb_word_read(ADDR_SEED_HI, rdata, error);
           check(error || rdata === value_b2,
                 $sformatf("%s: apb read of SEED_HI %08h, expected %08h", label, rdata, value_b2));
 
           // A is never applied after B
           wait_pclk_cycles(100);
-          review_expect_value(ADDR_SEED_LO, value_b1, {label, ", later"});
-          review_expect_value(ADDR_SEED_HI, value_b2, {label, ", later"});
+          expect_word(ADDR_SEED_LO, value_b1, {label, ", later"});
+          expect_word(ADDR_SEED_HI, value_b2, {label, ", later"});
         end
       end
       foreach (applied[k]) begin
@@ -704,10 +704,10 @@
     end
   endtask
 
-  `TB_TEST(review_pins_toggle)
-  `TB_TEST(review_trst_release)
-  `TB_TEST(review_late_ack)
-  `TB_TEST(review_reset_read)
-  `TB_TEST(review_reset_tap_write)
-  `TB_TEST(review_slow_tester)
-  `TB_TEST(review_tap_reset_access)
+  `TB_TEST(pins_lbist_toggle)
+  `TB_TEST(tap_trst_release)
+  `TB_TEST(access_late_ack)
+  `TB_TEST(engine_reset_read)
+  `TB_TEST(engine_reset_tap_write)
+  `TB_TEST(slow_tester_release)
+  `TB_TEST(tap_reset_write)
