@@ -96,8 +96,7 @@ First review
      - Shadow register. The code loaded with pattern i becomes active at the
        ``scan_en`` fall that starts capture i and masks unload i. The first
        unload is fully masked.
-     - compressed-scan tests with a code per pattern and X sources on the
-       masked chains (see ``doc/verification.rst``)
+     - ``cs_mask_code`` (a code per pattern, X sources on the masked chains)
    * - DR-8
      - The large build needs 128 phase shifter outputs per 16-bit group, 4111
        cycles apart. A group that is a pure delay line offers only about 105.
@@ -161,9 +160,6 @@ Second review
        resets and discards that answer. After a requester reset a flush
        handshake clears that master's responder in the engine before the next
        access, so no acknowledge from before the reset can complete it (CR-4).
-       Two earlier fixes for the reset half were replaced: one discarded read
-       after the requester reset, which the formal proof showed insufficient,
-       and an asynchronous clear of the responder by the requester's reset.
      - ``access_late_ack``, ``tap_reset_write``, formal proof of the
        handshake with resets of both sides (bounded, 64 steps)
    * - R2-4
@@ -172,7 +168,7 @@ Second review
      - high
      - A load begins only after the whole capture sequence of 2S + W cycles.
        An earlier rise of ``scan_en`` sets CAPTURE_OVERRUN and the load waits.
-     - compressed-scan overrun test (see ``doc/verification.rst``)
+     - ``cs_overrun``, sequencer unit testbench (early rises)
    * - R2-5
      - An engine reset just before the APB takes an acknowledged read gives
        PREADY and PSLVERR flops different views of the unsynchronized flag, so
