@@ -5,6 +5,12 @@ set pclk_period 4000
 set bist_period 2500
 set func_period 1000
 
+# dom_clk insertion delay from func_clk and from bist_clk, at both corners
+set func_insertion_min 25
+set func_insertion_max 200
+set bist_insertion_min 50
+set bist_insertion_max 400
+
 create_clock -name tck -period $tck_period [get_ports tck]
 create_clock -name pclk -period $pclk_period [get_ports pclk]
 create_clock -name bist_clk -period $bist_period [get_ports bist_clk]
@@ -25,6 +31,15 @@ for {set domain 0} {$domain < $num_domains} {incr domain} {
   create_generated_clock -name dom_bist_$domain -source [get_ports bist_clk] \
     -master_clock bist_clk -divide_by 1 -add $or_output
   set_clock_groups -physically_exclusive -group dom_func_$domain -group dom_bist_$domain
+
+  # the port carries a clock, so its insertion delay is bounded as a path from
+  # the generated clocks, which the timer starts at their full source latency
+  # once clocks are propagated
+  set_min_delay $func_insertion_min -from [get_clocks dom_func_$domain] -to $dom_port
+  set_max_delay $func_insertion_max -from [get_clocks dom_func_$domain] -to $dom_port
+  set_min_delay $bist_insertion_min -from [get_clocks dom_bist_$domain] -to $dom_port
+  set_max_delay $bist_insertion_max -from [get_clocks dom_bist_$domain] -to $dom_port
+
   lappend func_clocks -group [list func_clk_$domain dom_func_$domain]
   lappend dom_bist_clocks dom_bist_$domain
 }
