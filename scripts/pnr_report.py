@@ -7,6 +7,7 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
+CLOCK_SOURCES = ("func_clk", "bist_clk")
 
 
 def read_figures(path):
@@ -37,7 +38,10 @@ def check_layout(work):
 
     figures = read_figures(signoff)
     needed = ["cells", "area", "nets", "routed"]
-    needed += [f"{kind} {corner}" for corner in CORNERS for kind in ("setup", "hold")]
+    needed += [f"{kind}{scope} {corner}" for corner in CORNERS for kind in ("setup", "hold")
+               for scope in ("", " all")]
+    needed += [f"{figure} {source} {corner} {kind}" for figure in ("insertion", "budget")
+               for source in CLOCK_SOURCES for corner in CORNERS for kind in ("min", "max")]
     missing = [key for key in needed if key not in figures]
     if missing:
         raise SystemExit(f"{build}: no {', '.join(missing)} in {signoff}")
@@ -51,9 +55,19 @@ def check_layout(work):
     for corner in CORNERS:
         setup = figures[f"setup {corner}"]
         hold = figures[f"hold {corner}"]
-        print(f"{build}: {corner} worst setup slack {setup:.2f} ps, worst hold slack {hold:.2f} ps")
-        if setup < 0 or hold < 0:
+        setup_all = figures[f"setup all {corner}"]
+        hold_all = figures[f"hold all {corner}"]
+        print(f"{build}: {corner} worst setup slack {setup:.2f} ps, worst hold slack {hold:.2f} ps "
+              f"(every timed path {setup_all:.2f} and {hold_all:.2f} ps)")
+        if min(setup, hold, setup_all, hold_all) < 0:
             failures.append(f"negative slack at {corner}")
+        for source in CLOCK_SOURCES:
+            low, high = (figures[f"insertion {source} {corner} {kind}"] for kind in ("min", "max"))
+            low_budget, high_budget = (figures[f"budget {source} {corner} {kind}"] for kind in ("min", "max"))
+            print(f"{build}: {corner} dom_clk insertion delay from {source} {low:.2f} to {high:.2f} ps, "
+                  f"budget {low_budget:.2f} to {high_budget:.2f} ps")
+            if low < low_budget or high > high_budget:
+                failures.append(f"dom_clk insertion delay from {source} outside its budget at {corner}")
     if figures["routed"] != figures["nets"]:
         failures.append("unrouted nets")
     if violations:
