@@ -89,6 +89,28 @@ edge of ``tck`` after the release is already acted on.
 ``bist_clk`` is the shift clock. The frequencies of the clocks are otherwise
 unrelated, and any of them may stop.
 
+Each ``dom_clk[d]`` output carries ``func_clk[d]`` or ``bist_clk`` through one
+clock gate and the clock OR cell of its domain (see `Clock controllers`_). The
+insertion delay from either source to ``dom_clk[d]`` stays within the budget
+below in every domain, for rising and falling edges, at both the WC (slow) and
+the BC (fast) corner of the ASAP7 libraries. The minimum is reached at BC and
+the maximum at WC, and the chip-level clock tree must be balanced against this
+range. Two ``dom_clk`` outputs driven from the same source are therefore
+skewed by at most the width of the range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Insertion delay
+     - Minimum (ps)
+     - Maximum (ps)
+   * - ``func_clk[d]`` to ``dom_clk[d]``
+     - 25
+     - 200
+   * - ``bist_clk`` to ``dom_clk[d]``
+     - 50
+     - 400
+
 Ports
 -----
 
