@@ -39,10 +39,6 @@ Weaknesses
 
    * - Weakness
      - Reason or consequence
-   * - The ``dom_clk`` outputs have no port delay.
-     - They carry clocks, so the insertion delay from ``bist_clk`` or
-       ``func_clk`` through the clock gates and the OR cell is not bounded by
-       a constraint.
    * - The equivalence checks of the netlists do not look for glitches on
        clocks and resets or check clock crossings.
      - The block has several clocks, which the checker handles only with that

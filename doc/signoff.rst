@@ -38,10 +38,16 @@ builds. Times are in picoseconds.
 
 Every data port has a maximum delay of 30 percent of its clock's period. The
 minimum delay is 5 percent of the period at inputs and -20 ps at outputs,
-which stands for the hold time of the receiving flop. The clock ports, the
-clock inputs and the ``dom_clk`` outputs, carry clocks and have no port
-delay. The insertion delay from ``bist_clk`` or ``func_clk[d]`` to
-``dom_clk[d]`` is therefore not bounded by a constraint.
+which stands for the hold time of the receiving flop. The clock inputs and the
+``dom_clk`` outputs carry clocks and have no port delay. The insertion delay
+of each ``dom_clk[d]`` is bounded instead by a minimum and a maximum delay from
+``dom_func_d`` and from ``dom_bist_d`` to the port, set to the budget of the
+specification (Clocks and resets). With propagated clocks the timer starts
+these paths at the full source latency of the generated clock, so the arrival
+at the port is the insertion delay from ``func_clk[d]`` or ``bist_clk``, and
+the budget is the required time. Both bounds are checked at both corners.
+Synthesis times ideal clocks and sees no insertion delay on these paths, and
+its summary leaves them out.
 
 .. list-table::
    :header-rows: 1
@@ -55,6 +61,10 @@ delay. The insertion delay from ``bist_clk`` or ``func_clk[d]`` to
    * - ``dom_func_d`` and ``dom_bist_d`` are physically exclusive
      - The clock controller opens one gate only after the other has shut, so
        the OR cell never passes both clocks at once.
+   * - Minimum and maximum delay from ``dom_func_d`` and ``dom_bist_d`` to
+       ``dom_clk[d]``
+     - The port carries a clock, which a port delay cannot bound, and the
+       chip-level clock tree is balanced against its insertion delay.
    * - False paths from ``trst_n``, ``presetn`` and ``bist_rst_n``
      - ``presetn`` and ``bist_rst_n`` are released through reset
        synchronizers, and ``trst_n`` is released while TMS is high, which
@@ -83,10 +93,27 @@ repaired to a margin of 10 ps. Timing is analyzed at two corners, WC (slow
 libraries, 0.63 V, 100 C) and BC (fast libraries, 0.77 V, 25 C), with the
 extracted parasitics of the routed design. The hook ``syn/signoff.tcl`` writes
 the final figures, and ``scripts/pnr_report.py`` prints them and fails on a
-missing report, an unrouted net, a router DRC violation or a negative setup or
-hold slack at either corner. The routed netlists are then checked for
-equivalence with the RTL (``make pnr-equiv``). The flow's working files go to
-``build/pnr``.
+missing report or figure, an unrouted net, a router DRC violation, a negative
+setup or hold slack at either corner, or a ``dom_clk`` insertion delay outside
+its budget. The setup and hold slacks are given for the paths that a clock
+captures, and the slack of every timed path, which also takes in the
+insertion delay budget, is checked as well. For each corner and each source
+the report gives the smallest and the largest insertion delay over all
+domains and both edges, with the budget read back from the timer as the
+required time. The routed netlists are then checked for equivalence with the
+RTL (``make pnr-equiv``). The flow's working files go to ``build/pnr``.
+
+A missed insertion delay budget fails ``make pnr``. To show this, a copy of
+``syn/clb.sdc`` in ``build/`` had the minimum from ``func_clk`` raised to
+150 ps and the maximum from ``bist_clk`` lowered to 150 ps. The small build
+was laid out with it by the flow command of ``make pnr-small`` and reported by
+``scripts/pnr_report.py``. The report gave a smallest insertion delay from
+``func_clk`` of 89.06 ps at WC and 46.68 ps at BC, and a largest from
+``bist_clk`` of 256.93 ps at WC, so the slack of every timed path was
+-106.93 ps (setup) and -60.94 ps (hold) at WC and -103.32 ps (hold) at BC. It
+failed on both budgets at WC, on the ``func_clk`` budget at BC and on the
+negative slack at both corners, while the slacks of the clocked paths stayed
+positive.
 
 Netlist checks
 --------------
