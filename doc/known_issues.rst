@@ -52,11 +52,6 @@ Weaknesses
    * - The layout's DRC is the router's own.
      - The merged GDS of ``make pnr`` is not checked by a separate DRC or LVS
        run.
-   * - At the BC corner the fast library's XOR2 and XNOR2 cells hold a
-       timing group from input A that the slow library's cells lack.
-     - The timing analysis of ``make pnr`` passes that group by with a
-       warning, in both builds. Whether the groups that both libraries share
-       time every arc of these cells at BC was not checked.
    * - ``lane_rx_init`` is asserted in Update-DR and Update-IR while AC mode is
        selected.
      - The timing follows the design's reading of IEEE Std 1149.6 and has not

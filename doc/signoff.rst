@@ -115,6 +115,27 @@ failed on both budgets at WC, on the ``func_clk`` budget at BC and on the
 negative slack at both corners, while the slacks of the clocked paths stayed
 positive.
 
+XOR2 and XNOR2 cells at BC
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each input of the XOR2 and XNOR2 cells, the fast library holds a timing
+group without a condition beside the two conditional groups, one for each
+state of the other input, that both libraries have. The timer links the slow
+library's cells and passes the extra groups by at BC. It warns about the group
+from input A only, but drops the one from input B as well. An extra group adds
+no arc of its own, because its tables repeat those of the conditional groups,
+each paired with both input edges. Every arc of these cells, from each edge of A
+and of B to each edge of Y, is timed at BC by the conditional groups.
+
+This was checked by hand in two ways, outside any make target. On a netlist of
+one cell of each drive (xp5, x1 and x2), the BC delays of all 48 arcs in the
+two-corner analysis equal those of the same conditional arcs when the fast
+library is linked alone. Linked alone, the extra groups count as well and
+lower some minimum delays by up to 11.1 ps and raise some maximum delays by up
+to 8.6 ps (20 ps input slew, 1 fF load). On the routed netlists of both
+builds, timing with the fast libraries alone gives the same worst setup and
+hold slacks as the BC corner of ``make pnr``.
+
 Netlist checks
 --------------
 
