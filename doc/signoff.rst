@@ -163,8 +163,9 @@ runs use the typical-corner cell models without timing.
 Results
 -------
 
-These figures were measured on the RTL of commit a28f446 (the design units
-merged). Slacks are in picoseconds, areas in square micrometres.
+These figures were measured on the RTL of commit 1a97060. Times are in
+picoseconds, areas in square micrometres. An insertion delay is given as the
+smallest and the largest over all domains and both edges.
 
 .. list-table::
    :header-rows: 1
@@ -200,18 +201,18 @@ merged). Slacks are in picoseconds, areas in square micrometres.
      - passed
      - ``make synth-gate-test``
    * - Cells after layout, without fill and tap cells
-     - 13,799
-     - 7,381
+     - 13,790
+     - 7,365
      - none
      - ``make pnr``
    * - Cell area after layout
-     - 1,955.1
-     - 1,047.4
+     - 1,950.2
+     - 1,046.5
      - none
      - ``make pnr``
    * - Nets routed
-     - 14,512 of 14,512
-     - 7,638 of 7,638
+     - 14,503 of 14,503
+     - 7,622 of 7,622
      - all
      - ``make pnr``
    * - Router DRC violations
@@ -219,15 +220,35 @@ merged). Slacks are in picoseconds, areas in square micrometres.
      - 0
      - 0
      - ``make pnr``
-   * - Worst setup slack, WC and BC
-     - 639.07 and 830.81
-     - 640.42 and 830.32
+   * - Worst setup slack of clocked paths, WC and BC
+     - 577.84 and 798.64
+     - 550.78 and 792.43
      - not negative
      - ``make pnr``
-   * - Worst hold slack, WC and BC
-     - 66.21 and 29.52
-     - 53.40 and 24.85
+   * - Worst hold slack of clocked paths, WC and BC
+     - 67.35 and 29.48
+     - 52.28 and 24.24
      - not negative
+     - ``make pnr``
+   * - ``dom_clk`` insertion delay from ``func_clk``, WC
+     - 90.27 to 120.64
+     - 87.39 to 111.00
+     - within the specification's budget
+     - ``make pnr``
+   * - ``dom_clk`` insertion delay from ``func_clk``, BC
+     - 47.80 to 58.51
+     - 45.59 to 53.67
+     - within the specification's budget
+     - ``make pnr``
+   * - ``dom_clk`` insertion delay from ``bist_clk``, WC
+     - 183.32 to 226.03
+     - 222.88 to 264.40
+     - within the specification's budget
+     - ``make pnr``
+   * - ``dom_clk`` insertion delay from ``bist_clk``, BC
+     - 99.68 to 115.84
+     - 114.27 to 130.39
+     - within the specification's budget
      - ``make pnr``
    * - Routed netlist equivalent to the RTL
      - yes
@@ -235,14 +256,18 @@ merged). Slacks are in picoseconds, areas in square micrometres.
      - yes
      - ``make pnr-equiv``
 
-Each build took about two minutes of layout on four cores. The small build
-misses its cell target. With the platform's cells and no clock gating the
-same RTL gives 6,426 cells, and with the half-drive gates alone 6,339.
+The layout of each build took a few minutes on two cores. The insertion delay
+bounds change the layout. On the same RTL without them, ``make pnr`` gave a
+worst WC setup slack of 639.07 ps (large) and 640.42 ps (small).
 
-Six more top-level runs passed on the synthesized netlists of the same
-commit, started by hand with the command of ``make synth-gate-test``:
-``cs_random`` on both builds, ``reg_write_read``, ``pins_safe`` and
-``x_sources`` on the small build, and ``engine_reset_pulse`` on the large
-one. The other tests were not run on the netlists, and the routed netlists
-were not simulated. Timing was not checked at the typical corner,
-and the GDS was not checked by a separate DRC or LVS run.
+The small build misses its cell target. On the RTL of commit a28f446 the
+platform's cells without clock gating gave 6,426 cells, and the half-drive
+gates alone 6,339.
+
+Six more top-level runs passed on the synthesized netlists of commit a28f446,
+started by hand with the command of ``make synth-gate-test``: ``cs_random``
+on both builds, ``reg_write_read``, ``pins_safe`` and ``x_sources`` on the
+small build, and ``engine_reset_pulse`` on the large one. They were not
+repeated on the RTL above. The other tests were not run on the netlists, and
+the routed netlists were not simulated. Timing was not checked at the typical
+corner, and the GDS was not checked by a separate DRC or LVS run.
