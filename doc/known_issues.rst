@@ -39,10 +39,6 @@ Weaknesses
 
    * - Weakness
      - Reason or consequence
-   * - The ``dom_clk`` outputs have no port delay.
-     - They carry clocks, so the insertion delay from ``bist_clk`` or
-       ``func_clk`` through the clock gates and the OR cell is not bounded by
-       a constraint.
    * - The equivalence checks of the netlists do not look for glitches on
        clocks and resets or check clock crossings.
      - The block has several clocks, which the checker handles only with that
@@ -56,11 +52,6 @@ Weaknesses
    * - The layout's DRC is the router's own.
      - The merged GDS of ``make pnr`` is not checked by a separate DRC or LVS
        run.
-   * - At the BC corner the fast library's XOR2 and XNOR2 cells hold a
-       timing group from input A that the slow library's cells lack.
-     - The timing analysis of ``make pnr`` passes that group by with a
-       warning, in both builds. Whether the groups that both libraries share
-       time every arc of these cells at BC was not checked.
    * - ``lane_rx_init`` is asserted in Update-DR and Update-IR while AC mode is
        selected.
      - The timing follows the design's reading of IEEE Std 1149.6 and has not

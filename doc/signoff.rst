@@ -38,10 +38,16 @@ builds. Times are in picoseconds.
 
 Every data port has a maximum delay of 30 percent of its clock's period. The
 minimum delay is 5 percent of the period at inputs and -20 ps at outputs,
-which stands for the hold time of the receiving flop. The clock ports, the
-clock inputs and the ``dom_clk`` outputs, carry clocks and have no port
-delay. The insertion delay from ``bist_clk`` or ``func_clk[d]`` to
-``dom_clk[d]`` is therefore not bounded by a constraint.
+which stands for the hold time of the receiving flop. The clock inputs and the
+``dom_clk`` outputs carry clocks and have no port delay. The insertion delay
+of each ``dom_clk[d]`` is bounded instead by a minimum and a maximum delay from
+``dom_func_d`` and from ``dom_bist_d`` to the port, set to the budget of the
+specification (Clocks and resets). With propagated clocks the timer starts
+these paths at the full source latency of the generated clock, so the arrival
+at the port is the insertion delay from ``func_clk[d]`` or ``bist_clk``, and
+the budget is the required time. Both bounds are checked at both corners.
+Synthesis times ideal clocks and sees no insertion delay on these paths, and
+its summary leaves them out.
 
 .. list-table::
    :header-rows: 1
@@ -55,6 +61,10 @@ delay. The insertion delay from ``bist_clk`` or ``func_clk[d]`` to
    * - ``dom_func_d`` and ``dom_bist_d`` are physically exclusive
      - The clock controller opens one gate only after the other has shut, so
        the OR cell never passes both clocks at once.
+   * - Minimum and maximum delay from ``dom_func_d`` and ``dom_bist_d`` to
+       ``dom_clk[d]``
+     - The port carries a clock, which a port delay cannot bound, and the
+       chip-level clock tree is balanced against its insertion delay.
    * - False paths from ``trst_n``, ``presetn`` and ``bist_rst_n``
      - ``presetn`` and ``bist_rst_n`` are released through reset
        synchronizers, and ``trst_n`` is released while TMS is high, which
@@ -83,10 +93,48 @@ repaired to a margin of 10 ps. Timing is analyzed at two corners, WC (slow
 libraries, 0.63 V, 100 C) and BC (fast libraries, 0.77 V, 25 C), with the
 extracted parasitics of the routed design. The hook ``syn/signoff.tcl`` writes
 the final figures, and ``scripts/pnr_report.py`` prints them and fails on a
-missing report, an unrouted net, a router DRC violation or a negative setup or
-hold slack at either corner. The routed netlists are then checked for
-equivalence with the RTL (``make pnr-equiv``). The flow's working files go to
-``build/pnr``.
+missing report or figure, an unrouted net, a router DRC violation, a negative
+setup or hold slack at either corner, or a ``dom_clk`` insertion delay outside
+its budget. The setup and hold slacks are given for the paths that a clock
+captures, and the slack of every timed path, which also takes in the
+insertion delay budget, is checked as well. For each corner and each source
+the report gives the smallest and the largest insertion delay over all
+domains and both edges, with the budget read back from the timer as the
+required time. The routed netlists are then checked for equivalence with the
+RTL (``make pnr-equiv``). The flow's working files go to ``build/pnr``.
+
+A missed insertion delay budget fails ``make pnr``. To show this, a copy of
+``syn/clb.sdc`` in ``build/`` had the minimum from ``func_clk`` raised to
+150 ps and the maximum from ``bist_clk`` lowered to 150 ps. The small build
+was laid out with it by the flow command of ``make pnr-small`` and reported by
+``scripts/pnr_report.py``. The report gave a smallest insertion delay from
+``func_clk`` of 89.06 ps at WC and 46.68 ps at BC, and a largest from
+``bist_clk`` of 256.93 ps at WC, so the slack of every timed path was
+-106.93 ps (setup) and -60.94 ps (hold) at WC and -103.32 ps (hold) at BC. It
+failed on both budgets at WC, on the ``func_clk`` budget at BC and on the
+negative slack at both corners, while the slacks of the clocked paths stayed
+positive.
+
+XOR2 and XNOR2 cells at BC
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each input of the XOR2 and XNOR2 cells, the fast library holds a timing
+group without a condition beside the two conditional groups, one for each
+state of the other input, that both libraries have. The timer links the slow
+library's cells and passes the extra groups by at BC. It warns about the group
+from input A only, but drops the one from input B as well. An extra group adds
+no arc of its own, because its tables repeat those of the conditional groups,
+each paired with both input edges. Every arc of these cells, from each edge of A
+and of B to each edge of Y, is timed at BC by the conditional groups.
+
+This was checked by hand in two ways, outside any make target. On a netlist of
+one cell of each drive (xp5, x1 and x2), the BC delays of all 48 arcs in the
+two-corner analysis equal those of the same conditional arcs when the fast
+library is linked alone. Linked alone, the extra groups count as well and
+lower some minimum delays by up to 11.1 ps and raise some maximum delays by up
+to 8.6 ps (20 ps input slew, 1 fF load). On the routed netlists of both
+builds, timing with the fast libraries alone gives the same worst setup and
+hold slacks as the BC corner of ``make pnr``.
 
 Netlist checks
 --------------
@@ -115,8 +163,9 @@ runs use the typical-corner cell models without timing.
 Results
 -------
 
-These figures were measured on the RTL of commit a28f446 (the design units
-merged). Slacks are in picoseconds, areas in square micrometres.
+These figures were measured on the RTL of commit 1a97060. Times are in
+picoseconds, areas in square micrometres. An insertion delay is given as the
+smallest and the largest over all domains and both edges.
 
 .. list-table::
    :header-rows: 1
@@ -152,18 +201,18 @@ merged). Slacks are in picoseconds, areas in square micrometres.
      - passed
      - ``make synth-gate-test``
    * - Cells after layout, without fill and tap cells
-     - 13,799
-     - 7,381
+     - 13,790
+     - 7,365
      - none
      - ``make pnr``
    * - Cell area after layout
-     - 1,955.1
-     - 1,047.4
+     - 1,950.2
+     - 1,046.5
      - none
      - ``make pnr``
    * - Nets routed
-     - 14,512 of 14,512
-     - 7,638 of 7,638
+     - 14,503 of 14,503
+     - 7,622 of 7,622
      - all
      - ``make pnr``
    * - Router DRC violations
@@ -171,15 +220,35 @@ merged). Slacks are in picoseconds, areas in square micrometres.
      - 0
      - 0
      - ``make pnr``
-   * - Worst setup slack, WC and BC
-     - 639.07 and 830.81
-     - 640.42 and 830.32
+   * - Worst setup slack of clocked paths, WC and BC
+     - 577.84 and 798.64
+     - 550.78 and 792.43
      - not negative
      - ``make pnr``
-   * - Worst hold slack, WC and BC
-     - 66.21 and 29.52
-     - 53.40 and 24.85
+   * - Worst hold slack of clocked paths, WC and BC
+     - 67.35 and 29.48
+     - 52.28 and 24.24
      - not negative
+     - ``make pnr``
+   * - ``dom_clk`` insertion delay from ``func_clk``, WC
+     - 90.27 to 120.64
+     - 87.39 to 111.00
+     - within the specification's budget
+     - ``make pnr``
+   * - ``dom_clk`` insertion delay from ``func_clk``, BC
+     - 47.80 to 58.51
+     - 45.59 to 53.67
+     - within the specification's budget
+     - ``make pnr``
+   * - ``dom_clk`` insertion delay from ``bist_clk``, WC
+     - 183.32 to 226.03
+     - 222.88 to 264.40
+     - within the specification's budget
+     - ``make pnr``
+   * - ``dom_clk`` insertion delay from ``bist_clk``, BC
+     - 99.68 to 115.84
+     - 114.27 to 130.39
+     - within the specification's budget
      - ``make pnr``
    * - Routed netlist equivalent to the RTL
      - yes
@@ -187,14 +256,18 @@ merged). Slacks are in picoseconds, areas in square micrometres.
      - yes
      - ``make pnr-equiv``
 
-Each build took about two minutes of layout on four cores. The small build
-misses its cell target. With the platform's cells and no clock gating the
-same RTL gives 6,426 cells, and with the half-drive gates alone 6,339.
+The layout of each build took a few minutes on two cores. The insertion delay
+bounds change the layout. On the same RTL without them, ``make pnr`` gave a
+worst WC setup slack of 639.07 ps (large) and 640.42 ps (small).
 
-Six more top-level runs passed on the synthesized netlists of the same
-commit, started by hand with the command of ``make synth-gate-test``:
-``cs_random`` on both builds, ``reg_write_read``, ``pins_safe`` and
-``x_sources`` on the small build, and ``engine_reset_pulse`` on the large
-one. The other tests were not run on the netlists, and the routed netlists
-were not simulated. Timing was not checked at the typical corner,
-and the GDS was not checked by a separate DRC or LVS run.
+The small build misses its cell target. On the RTL of commit a28f446 the
+platform's cells without clock gating gave 6,426 cells, and the half-drive
+gates alone 6,339.
+
+Six more top-level runs passed on the synthesized netlists of commit a28f446,
+started by hand with the command of ``make synth-gate-test``: ``cs_random``
+on both builds, ``reg_write_read``, ``pins_safe`` and ``x_sources`` on the
+small build, and ``engine_reset_pulse`` on the large one. They were not
+repeated on the RTL above. The other tests were not run on the netlists, and
+the routed netlists were not simulated. Timing was not checked at the typical
+corner, and the GDS was not checked by a separate DRC or LVS run.
