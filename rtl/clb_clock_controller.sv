@@ -1,7 +1,7 @@
 module clb_clock_controller
   import clb_pkg::*;
 #(
-    parameter int unsigned WATCHDOG_CYCLES = CLOCK_WATCHDOG_CYCLES
+    parameter int unsigned WATCHDOG_TICKS = CLOCK_WATCHDOG_TICKS
 ) (
     input  logic                         bist_clk,
     // the assertions' disable counts as a synchronous use
@@ -9,6 +9,7 @@ module clb_clock_controller
     input  logic                         engine_rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                         bist_rst_n,
+    input  logic                         watchdog_tick,
     input  logic                         func_clk,
     output logic                         dom_clk,
     input  logic                         test_mode,
@@ -23,10 +24,10 @@ module clb_clock_controller
     output logic                         done_fault
 );
 
-  // A watchdog counts from the cycle after its edge, so it expires on count WATCHDOG_CYCLES - 2
-  // in the last cycle of the limit.
-  localparam int unsigned WATCHDOG_WIDTH = $clog2(WATCHDOG_CYCLES);
-  localparam logic [WATCHDOG_WIDTH-1:0] WATCHDOG_LAST = WATCHDOG_WIDTH'(WATCHDOG_CYCLES - 2);
+  // A watchdog holds the ticks seen before the current cycle, a tick in its start cycle
+  // included, so it expires on a tick that finds WATCHDOG_TICKS - 1 already counted.
+  localparam int unsigned WATCHDOG_WIDTH = $clog2(WATCHDOG_TICKS);
+  localparam logic [WATCHDOG_WIDTH-1:0] WATCHDOG_LAST = WATCHDOG_WIDTH'(WATCHDOG_TICKS - 1);
 
   typedef enum logic [2:0] {
     FAST_FUNCTIONAL = 3'd0,
@@ -195,7 +196,8 @@ module clb_clock_controller
 
   assign mode_pending = (mode_request_q != test_mode) || (ack_sync != mode_request_q);
   assign mode_restart = !mode_pending || (test_mode != test_mode_q);
-  assign mode_expired = !mode_restart && !mode_fault_q && (mode_count_q == WATCHDOG_LAST);
+  assign mode_expired = !mode_restart && !mode_fault_q && watchdog_tick &&
+      (mode_count_q == WATCHDOG_LAST);
 
   always_ff @(posedge bist_clk or negedge engine_rst_n) begin
     if (!engine_rst_n) begin
@@ -204,8 +206,8 @@ module clb_clock_controller
       mode_fault_q <= 1'b0;
     end else begin
       test_mode_q <= test_mode;
-      if (mode_restart) mode_count_q <= '0;
-      else if (mode_count_q != WATCHDOG_LAST) mode_count_q <= mode_count_q + 1'b1;
+      if (mode_restart) mode_count_q <= WATCHDOG_WIDTH'(watchdog_tick);
+      else if (watchdog_tick && mode_count_q != WATCHDOG_LAST) mode_count_q <= mode_count_q + 1'b1;
       if (mode_restart) mode_fault_q <= 1'b0;
       else if (mode_expired) mode_fault_q <= 1'b1;
     end
@@ -223,7 +225,7 @@ module clb_clock_controller
   assign capture_pending = !done_fault_q &&
       (capture_req ? !done_sync : capture_launch_q || done_sync);
   assign capture_restart = !capture_pending || (capture_req != capture_req_q);
-  assign capture_expired = !capture_restart && (capture_count_q == WATCHDOG_LAST);
+  assign capture_expired = !capture_restart && watchdog_tick && (capture_count_q == WATCHDOG_LAST);
 
   // A fast side that stopped before answering still shows its old idle level, so the fault also
   // waits for the launch, which is held until done has been seen.
@@ -237,8 +239,9 @@ module clb_clock_controller
       done_fault_q    <= 1'b0;
     end else begin
       capture_req_q <= capture_req;
-      if (capture_restart) capture_count_q <= '0;
-      else if (capture_count_q != WATCHDOG_LAST) capture_count_q <= capture_count_q + 1'b1;
+      if (capture_restart) capture_count_q <= WATCHDOG_WIDTH'(watchdog_tick);
+      else if (watchdog_tick && capture_count_q != WATCHDOG_LAST)
+        capture_count_q <= capture_count_q + 1'b1;
       if (capture_expired) done_fault_q <= 1'b1;
       else if (fault_cleared) done_fault_q <= 1'b0;
     end
@@ -392,13 +395,16 @@ module clb_clock_controller
   fault_single_pulse :
   assert property (@(posedge bist_clk) disable iff (!engine_rst_n) fault_set_q |=> !fault_set_q);
 
+  tick_single :
+  assert property (@(posedge bist_clk) disable iff (!engine_rst_n) watchdog_tick |=> !watchdog_tick);
+
   mode_open_on_change :
   assert property (@(posedge bist_clk) disable iff (!engine_rst_n) test_mode != $past(
       test_mode
   ) && test_mode != ack_sync |-> mode_open);
 
   // request without done
-  localparam int unsigned REQUEST_LIMIT = WATCHDOG_CYCLES + 4;
+  localparam int unsigned REQUEST_LIMIT = WATCHDOG_TICKS * CLOCK_WATCHDOG_TICK_CYCLES + 4;
   localparam int unsigned REQUEST_AGE_WIDTH = $clog2(REQUEST_LIMIT + 2);
 
   logic [REQUEST_AGE_WIDTH-1:0] request_age_q;

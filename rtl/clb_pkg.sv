@@ -9,7 +9,9 @@ package clb_pkg;
   localparam int unsigned MAX_CHAIN_LENGTH = 4096;
   localparam int unsigned MAX_DOMAINS = 8;
   localparam int unsigned MAX_PULSES = 4;
-  localparam int unsigned CLOCK_WATCHDOG_CYCLES = 1024;
+  localparam int unsigned CLOCK_WATCHDOG_TICK_CYCLES = 64;
+  localparam int unsigned CLOCK_WATCHDOG_TICKS = 16;
+  localparam int unsigned CLOCK_WATCHDOG_CYCLES = CLOCK_WATCHDOG_TICK_CYCLES * CLOCK_WATCHDOG_TICKS;
 
   // polynomials, bit i set for each x^i term below the leading one
   localparam logic [RING_WIDTH-1:0] MISR_TAPS =

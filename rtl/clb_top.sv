@@ -347,24 +347,38 @@ module clb_top
       .signature      (signature)
   );
 
+  // watchdog prescaler, shared by every domain
+  localparam int unsigned PRESCALE_WIDTH = $clog2(CLOCK_WATCHDOG_TICK_CYCLES);
+
+  logic [PRESCALE_WIDTH-1:0] prescale_q;
+  logic                      watchdog_tick;
+
+  always_ff @(posedge bist_clk or negedge engine_rst_n) begin
+    if (!engine_rst_n) prescale_q <= '0;
+    else prescale_q <= prescale_q + 1'b1;
+  end
+
+  assign watchdog_tick = prescale_q == '1;
+
   // clock controllers, one per domain
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
     clb_clock_controller u_clock_controller (
-        .bist_clk    (bist_clk),
-        .engine_rst_n(engine_rst_n),
-        .bist_rst_n  (bist_rst_n),
-        .func_clk    (func_clk[d]),
-        .dom_clk     (dom_clk[d]),
-        .test_mode   (cfg.test_mode),
-        .shift_en    (shift_en),
-        .capture_req (capture_req[d]),
-        .pulse_count (cfg.pulses[d]),
-        .test_ack    (test_ack[d]),
-        .mode_open   (mode_open[d]),
-        .capture_done(capture_done[d]),
-        .fast_idle   (fast_idle[d]),
-        .fault_set   (clock_fault_set[d]),
-        .done_fault  (done_fault[d])
+        .bist_clk     (bist_clk),
+        .engine_rst_n (engine_rst_n),
+        .bist_rst_n   (bist_rst_n),
+        .watchdog_tick(watchdog_tick),
+        .func_clk     (func_clk[d]),
+        .dom_clk      (dom_clk[d]),
+        .test_mode    (cfg.test_mode),
+        .shift_en     (shift_en),
+        .capture_req  (capture_req[d]),
+        .pulse_count  (cfg.pulses[d]),
+        .test_ack     (test_ack[d]),
+        .mode_open    (mode_open[d]),
+        .capture_done (capture_done[d]),
+        .fast_idle    (fast_idle[d]),
+        .fault_set    (clock_fault_set[d]),
+        .done_fault   (done_fault[d])
     );
   end
 
