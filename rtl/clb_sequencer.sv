@@ -114,31 +114,30 @@ module clb_sequencer
   assign init_length   = count_t'(cfg.init_cycles);
 
   // phase state
-  phase_e                                 phase_q;
-  count_t                                 count_q;
-  logic                                   last_q;
-  logic                                   busy_q;
-  logic                                   started_q;
-  logic                                   result_pending_q;
+  phase_e       phase_q;
+  count_t       count_q;
+  logic         last_q;
+  logic         busy_q;
+  logic         started_q;
+  logic         result_pending_q;
 
   // LBIST pattern state
-  logic                                   first_q;
-  logic                                   final_q;
-  logic                                   last_pattern_q;
-  logic         [PATTERN_COUNT_WIDTH-1:0] patterns_left_q;
+  logic         first_q;
+  logic         final_q;
+  logic         last_pattern;
 
   // capture handshakes
-  domain_mask_t                           enabled;
-  domain_mask_t                           pending_q;
-  domain_mask_t                           rotate_q;
-  domain_mask_t                           request_q;
-  domain_mask_t                           seen_q;
-  domain_mask_t                           open;
-  domain_mask_t                           candidate;
-  domain_mask_t                           raise;
-  domain_mask_t                           rotate_next;
-  logic                                   open_any;
-  logic                                   raise_allowed;
+  domain_mask_t enabled;
+  domain_mask_t pending_q;
+  domain_mask_t rotate_q;
+  domain_mask_t request_q;
+  domain_mask_t seen_q;
+  domain_mask_t open;
+  domain_mask_t candidate;
+  domain_mask_t raise;
+  domain_mask_t rotate_next;
+  logic         open_any;
+  logic         raise_allowed;
 
   assign enabled  = cfg.domain_enable[NUM_DOMAINS-1:0];
 
@@ -378,20 +377,14 @@ module clb_sequencer
   // pattern counter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_q         <= 1'b0;
-      final_q         <= 1'b0;
-      last_pattern_q  <= 1'b0;
-      patterns_left_q <= '0;
+      first_q <= 1'b0;
+      final_q <= 1'b0;
     end else if (cmd_start) begin
-      first_q         <= 1'b1;
-      final_q         <= 1'b0;
-      last_pattern_q  <= cfg.pattern_count == PATTERN_COUNT_WIDTH'(1);
-      patterns_left_q <= cfg.pattern_count;
+      first_q <= 1'b1;
+      final_q <= 1'b0;
     end else if (window_end) begin
-      first_q         <= 1'b0;
-      final_q         <= last_pattern_q;
-      last_pattern_q  <= patterns_left_q == PATTERN_COUNT_WIDTH'(2);
-      patterns_left_q <= patterns_left_q - 1'b1;
+      first_q <= 1'b0;
+      final_q <= last_pattern;
     end
   end
 
@@ -436,6 +429,7 @@ module clb_sequencer
 
   // status
   logic [PATTERN_COUNT_WIDTH-1:0] pattern_index_q;
+  logic [PATTERN_COUNT_WIDTH-1:0] pattern_index_next;
   logic [         DATA_WIDTH-1:0] run_cycles_q;
   logic                           timeout_set_q;
   logic                           overrun_set_q;
@@ -448,7 +442,7 @@ module clb_sequencer
       overrun_set_q   <= 1'b0;
     end else begin
       if (cmd_start) pattern_index_q <= '0;
-      else if (window_end) pattern_index_q <= pattern_index_q + 1'b1;
+      else if (window_end) pattern_index_q <= pattern_index_next;
 
       // the register file served START in the cycle before
       if (cmd_start) run_cycles_q <= DATA_WIDTH'(2);
@@ -458,6 +452,11 @@ module clb_sequencer
       overrun_set_q <= overrun_now;
     end
   end
+
+  // PATTERN_INDEX also counts the patterns, so the pattern in shift is the last one when the
+  // windows ended so far are one fewer than PATTERN_COUNT.
+  assign pattern_index_next = pattern_index_q + 1'b1;
+  assign last_pattern = pattern_index_next == cfg.pattern_count;
 
   always_comb begin
     status                     = '0;
