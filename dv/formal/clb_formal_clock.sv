@@ -2,7 +2,8 @@ module clb_formal_clock
   import clb_pkg::*;
 #(
     parameter int unsigned MAX_HALF_PERIOD = 3,
-    parameter int unsigned WATCHDOG_CYCLES = 16
+    parameter int unsigned TICK_CYCLES = 4,
+    parameter int unsigned WATCHDOG_TICKS = 4
 ) (
     (* gclk *)
     input logic                         step_clk,
@@ -109,29 +110,43 @@ module clb_formal_clock
     end
   end
 
+  // watchdog prescaler, as in the top level but shorter
+  localparam int unsigned PRESCALE_WIDTH = $clog2(TICK_CYCLES);
+
+  logic [PRESCALE_WIDTH-1:0] prescale_q;
+  logic                      watchdog_tick;
+
+  always_ff @(posedge bist_clk or negedge engine_rst_n) begin
+    if (!engine_rst_n) prescale_q <= '0;
+    else prescale_q <= prescale_q + 1'b1;
+  end
+
+  assign watchdog_tick = prescale_q == '1;
+
   // clock controller
   logic dom_clk;
   logic fast_idle;
   logic fault_set;
 
   clb_clock_controller #(
-      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+      .WATCHDOG_TICKS(WATCHDOG_TICKS)
   ) u_controller (
-      .bist_clk    (bist_clk),
-      .engine_rst_n(engine_rst_n),
-      .bist_rst_n  (bist_rst_n),
-      .func_clk    (func_clk),
-      .dom_clk     (dom_clk),
-      .test_mode   (test_mode),
-      .shift_en    (shift_en),
-      .capture_req (capture_req),
-      .pulse_count (pulse_count),
-      .test_ack    (test_ack),
-      .mode_open   (mode_open),
-      .capture_done(capture_done),
-      .fast_idle   (fast_idle),
-      .fault_set   (fault_set),
-      .done_fault  (done_fault)
+      .bist_clk     (bist_clk),
+      .engine_rst_n (engine_rst_n),
+      .bist_rst_n   (bist_rst_n),
+      .watchdog_tick(watchdog_tick),
+      .func_clk     (func_clk),
+      .dom_clk      (dom_clk),
+      .test_mode    (test_mode),
+      .shift_en     (shift_en),
+      .capture_req  (capture_req),
+      .pulse_count  (pulse_count),
+      .test_ack     (test_ack),
+      .mode_open    (mode_open),
+      .capture_done (capture_done),
+      .fast_idle    (fast_idle),
+      .fault_set    (fault_set),
+      .done_fault   (done_fault)
   );
 
   // gate latches
@@ -159,8 +174,14 @@ module clb_formal_clock
   end
 
   // handshake ages in bist_clk cycles, 1 in the first cycle after an edge
+  // A report comes in the cycle of the last tick, which the prescaler's phase places from
+  // (WATCHDOG_TICKS - 1) * TICK_CYCLES to WATCHDOG_TICKS * TICK_CYCLES - 1 cycles after the
+  // edge, so a fault rises at an age within the two limits below.
+  localparam int unsigned WATCHDOG_CYCLES = WATCHDOG_TICKS * TICK_CYCLES;
   localparam int unsigned AGE_WIDTH = $clog2(WATCHDOG_CYCLES + 2);
   localparam logic [AGE_WIDTH-1:0] AGE_LIMIT = AGE_WIDTH'(WATCHDOG_CYCLES + 1);
+  localparam logic [AGE_WIDTH-1:0] AGE_EARLIEST = AGE_WIDTH'(WATCHDOG_CYCLES - TICK_CYCLES + 1);
+  localparam logic [AGE_WIDTH-1:0] AGE_LATEST = AGE_WIDTH'(WATCHDOG_CYCLES);
 
   logic                 test_mode_q;
   logic                 capture_req_q;
@@ -168,6 +189,7 @@ module clb_formal_clock
   logic [AGE_WIDTH-1:0] capture_age;
   logic                 done_fault_q;
   logic                 mode_fault_q;
+  logic                 tick_q;
 
   always_ff @(posedge bist_clk or negedge engine_rst_n) begin
     if (!engine_rst_n) begin
@@ -177,6 +199,7 @@ module clb_formal_clock
       capture_age   <= AGE_LIMIT;
       done_fault_q  <= 1'b0;
       mode_fault_q  <= 1'b0;
+      tick_q        <= 1'b0;
     end else begin
       test_mode_q   <= test_mode;
       capture_req_q <= capture_req;
@@ -186,6 +209,7 @@ module clb_formal_clock
       else if (capture_age != AGE_LIMIT) capture_age <= capture_age + 1'b1;
       done_fault_q <= done_fault;
       mode_fault_q <= u_controller.mode_fault_q;
+      tick_q       <= watchdog_tick;
     end
   end
 
@@ -197,7 +221,7 @@ module clb_formal_clock
   assign capture_fault_rise = done_fault && !done_fault_q;
   assign mode_fault_rise = u_controller.mode_fault_q && !mode_fault_q;
   assign capture_overdue = capture_req && capture_req_q && !capture_done &&
-      capture_age >= AGE_WIDTH'(WATCHDOG_CYCLES);
+      capture_age >= AGE_LATEST;
 
   // capture requests served
   // A request counts from the step its level rises until the fast side starts its pulses or
@@ -245,11 +269,18 @@ module clb_formal_clock
 
   capture_fault_not_early :
   assert property (@(posedge step_clk) first_step || !engine_rst_n || !capture_fault_rise ||
-                   capture_age >= AGE_WIDTH'(WATCHDOG_CYCLES));
+                   capture_age >= AGE_EARLIEST);
 
   mode_fault_not_early :
   assert property (@(posedge step_clk) first_step || !engine_rst_n || !mode_fault_rise ||
-                   mode_age >= AGE_WIDTH'(WATCHDOG_CYCLES));
+                   mode_age >= AGE_EARLIEST);
+
+  capture_fault_on_tick :
+  assert property (@(posedge step_clk) first_step || !engine_rst_n || !capture_fault_rise ||
+                   tick_q);
+
+  mode_fault_on_tick :
+  assert property (@(posedge step_clk) first_step || !engine_rst_n || !mode_fault_rise || tick_q);
 
   capture_fault_in_time :
   assert property (@(posedge step_clk) first_step || !engine_rst_n || !capture_overdue ||
@@ -281,13 +312,23 @@ module clb_formal_clock
 
   capture_fault_not_early :
   assert property (@(posedge step_clk) disable iff (first_step || !engine_rst_n)
-      capture_fault_rise |-> capture_age >= AGE_WIDTH'(WATCHDOG_CYCLES))
+      capture_fault_rise |-> capture_age >= AGE_EARLIEST)
   else $error("capture fault before its watchdog expired");
 
   mode_fault_not_early :
   assert property (@(posedge step_clk) disable iff (first_step || !engine_rst_n)
-      mode_fault_rise |-> mode_age >= AGE_WIDTH'(WATCHDOG_CYCLES))
+      mode_fault_rise |-> mode_age >= AGE_EARLIEST)
   else $error("test mode fault before its watchdog expired");
+
+  capture_fault_on_tick :
+  assert property (@(posedge step_clk) disable iff (first_step || !engine_rst_n)
+      capture_fault_rise |-> tick_q)
+  else $error("capture fault outside the cycle after a tick");
+
+  mode_fault_on_tick :
+  assert property (@(posedge step_clk) disable iff (first_step || !engine_rst_n)
+      mode_fault_rise |-> tick_q)
+  else $error("test mode fault outside the cycle after a tick");
 
   capture_fault_in_time :
   assert property (@(posedge step_clk) disable iff (first_step || !engine_rst_n)
