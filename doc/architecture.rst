@@ -98,7 +98,7 @@ Units
    * - ``clb_clock_controller``
      - ``bist_clk``, ``func_clk[d]``
      - slow and fast clock gates, clock OR, mode handshake, pulse counter,
-       watchdogs
+       watchdogs counting ticks of the shared prescaler in ``clb_top``
 
 The wrappers ``clb_sync``, ``clb_reset_sync``, ``clb_clock_gate`` and
 ``clb_clock_or`` hold every synchronizer, reset synchronizer, clock gate and
@@ -131,8 +131,10 @@ registers START and STOP once, so the sequencer takes them one cycle after
 they are served and the access decode and the sequencer's next-state logic lie
 in different cycles. An accepted START counts as busy from the next cycle.
 The sequencer registers its configuration compares and holds its phases in
-one-hot flops, which keeps every ``bist_clk`` path at synthesis well inside
-the 15 percent margin.
+one-hot flops, which keeps its own ``bist_clk`` paths at synthesis well
+inside the 15 percent margin. The PATTERN_INDEX counter also counts the LBIST patterns. The pattern being
+shifted is the last one when the index plus one equals PATTERN_COUNT, so no
+separate down-counter is kept.
 
 Clock domain crossings
 ----------------------
@@ -251,6 +253,13 @@ only while it sees no request, so a request left from an earlier test mode is
 never served. The test-mode and capture handshakes have separate watchdogs,
 each restarted by its own edge, and a capture fault holds the domain's test
 acknowledge low until the handshake closes or functional mode is acknowledged.
+
+One 6-bit prescaler in ``clb_top``, reset with the engine, sends every clock
+controller a ``watchdog_tick`` pulse once every 64 ``bist_clk`` cycles. Each
+watchdog is a 4-bit count of these ticks, loaded with the tick of its start
+cycle, and reports on the sixteenth tick. The prescaler's phase is free with
+respect to the handshakes, so the report falls between 960 and 1023 cycles
+after the start.
 
 Boundary register pin controls
 ------------------------------

@@ -32,7 +32,7 @@ First review
      - BUSY stays set until every capture request is low and every done seen is
        low again. STOP in a capture window acts after the open handshake closes.
        Each slow gate opens only while its fast side reports idle with its gate
-       shut. A done that never falls sets DOMAIN_FAULT after 1024 cycles.
+       shut. A done that never falls sets DOMAIN_FAULT within 1024 cycles.
      - ``lbist_stop_slow_domain`` (STOP and timeout with a 100 MHz domain at 4
        pulses, immediate START, second signature against the model, every
        ``dom_clk`` pulse from one clock), clock controller unit testbench
@@ -42,7 +42,7 @@ First review
        shifts than the model assumes. A stopped ``func_clk`` never acknowledges.
      - high
      - STATUS.TEST_ACTIVE, START refused with CONFIG_ERROR while it is clear,
-       CLOCK_ERROR and DOMAIN_FAULT after 1024 cycles without acknowledge, run
+       CLOCK_ERROR and DOMAIN_FAULT within 1024 cycles without acknowledge, run
        length counted from START served.
      - ``lbist_config_error``, ``lbist_clock_fault``, RUN_CYCLES against the
        model's T in every ``lbist`` run

@@ -14,21 +14,7 @@ None at present.
 Missed targets
 --------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Target
-     - Best figure and reason
-   * - Area of the small build, at most 6,000 cells after synthesis
-     - 6,092 cells (``make synth``). The third attempt lets synthesis use the
-       kit's half-drive gates, most of them inverting, which absorb the
-       inverter behind each flop's inverted output, and gates the clocks of
-       enables shared by four or more bits in place of their multiplexers. On
-       the same RTL the platform's cells without gating give 6,426. Storing
-       registers inverted saved one cell, because no inverting multiplexer was
-       allowed. The RTL has grown by about 80 registers since 6,076 was
-       measured. The large build meets its target.
+None at present.
 
 Weaknesses
 ----------
@@ -39,6 +25,12 @@ Weaknesses
 
    * - Weakness
      - Reason or consequence
+   * - The small build's ``bist_clk`` slack at ``make synth`` is 417 ps, close
+       to its 15 percent margin of 375 ps.
+     - The worst path is a register write, whose byte merge passes through the
+       read multiplexer. Its slack moves by a few hundred picoseconds between
+       netlists after changes elsewhere in the engine. It read 359 ps with the
+       shared watchdog prescaler alone, before the pattern counter was merged.
    * - The ``dom_clk`` outputs have no port delay.
      - They carry clocks, so the insertion delay from ``bist_clk`` or
        ``func_clk`` through the clock gates and the OR cell is not bounded by
