@@ -3,8 +3,31 @@
 module tb_clock_controller;
   import clb_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = CLOCK_WATCHDOG_CYCLES;
+  localparam int unsigned TICK_CYCLES = CLOCK_WATCHDOG_TICK_CYCLES;
+  localparam int unsigned WATCHDOG_TICKS = CLOCK_WATCHDOG_TICKS;
   localparam int unsigned WATCHDOG_SLACK = 4;
+
+  // report cycle counted from the start cycle, by the prescaler's phase
+  localparam int unsigned REPORT_EARLIEST = (WATCHDOG_TICKS - 1) * TICK_CYCLES;
+  localparam int unsigned REPORT_LATEST = WATCHDOG_TICKS * TICK_CYCLES - 1;
+
+  // fault_set is registered, so it is high in the cycle after the report and seen at the edge
+  // that ends that cycle
+  localparam int unsigned FAULT_SEEN_EARLIEST = REPORT_EARLIEST + 2;
+  localparam int unsigned FAULT_SEEN_LATEST = REPORT_LATEST + 2;
+
+  // watchdogs and the prescaler phases of their starts
+  typedef enum int {
+    WATCH_MODE,
+    WATCH_RISE,
+    WATCH_FALL
+  } watch_e;
+
+  typedef enum int {
+    ALIGN_EARLIEST,
+    ALIGN_LATEST,
+    ALIGN_ANY
+  } align_e;
 
   // clock plans
   typedef enum int {
@@ -61,6 +84,8 @@ module tb_clock_controller;
     int unsigned mid_train_stops;
     int unsigned double_faults;
     int unsigned discarded_requests;
+    int unsigned mode_restarts;
+    int unsigned ends_reached[3][2];
 
     function void expect_true(bit condition, string what);
       checks++;
@@ -90,6 +115,7 @@ module tb_clock_controller;
   logic                              fast_idle;
   logic                              fault_set;
   logic                              done_fault;
+  logic                              watchdog_tick;
 
   clb_reset_sync u_engine_reset_sync (
       .clk      (bist_clk),
@@ -98,21 +124,22 @@ module tb_clock_controller;
   );
 
   clb_clock_controller dut (
-      .bist_clk    (bist_clk),
-      .engine_rst_n(engine_rst_n),
-      .bist_rst_n  (bist_rst_n),
-      .func_clk    (func_clk),
-      .dom_clk     (dom_clk),
-      .test_mode   (test_mode),
-      .shift_en    (shift_en),
-      .capture_req (capture_req),
-      .pulse_count (pulse_count),
-      .test_ack    (test_ack),
-      .mode_open   (mode_open),
-      .capture_done(capture_done),
-      .fast_idle   (fast_idle),
-      .fault_set   (fault_set),
-      .done_fault  (done_fault)
+      .bist_clk     (bist_clk),
+      .engine_rst_n (engine_rst_n),
+      .bist_rst_n   (bist_rst_n),
+      .watchdog_tick(watchdog_tick),
+      .func_clk     (func_clk),
+      .dom_clk      (dom_clk),
+      .test_mode    (test_mode),
+      .shift_en     (shift_en),
+      .capture_req  (capture_req),
+      .pulse_count  (pulse_count),
+      .test_ack     (test_ack),
+      .mode_open    (mode_open),
+      .capture_done (capture_done),
+      .fast_idle    (fast_idle),
+      .fault_set    (fault_set),
+      .done_fault   (done_fault)
   );
 
   // clocks
@@ -124,7 +151,7 @@ module tb_clock_controller;
   task automatic hold_request_until_answer(time start, output bit faulted);
     int unsigned limit;
     time         latest;
-    limit  = WATCHDOG_CYCLES + WATCHDOG_SLACK;
+    limit  = FAULT_SEEN_LATEST + WATCHDOG_SLACK;
     latest = start + limit * bist_period();
     while (capture_done !== 1'b1 && done_fault !== 1'b1 && $time <= latest) @(posedge bist_clk);
     faulted = done_fault === 1'b1;
@@ -170,7 +197,7 @@ module tb_clock_controller;
     rises_before = dom_rises;
     capture_rise_seen = 1'b0;
     in_capture = 1'b1;
-    @(posedge bist_clk);
+    start_edge(WATCH_RISE);
     capture_req <= 1'b1;
     start = $time;
     wait (dom_rises != rises_before);
@@ -180,8 +207,7 @@ module tb_clock_controller;
 
     hold_request_until_answer(start, faulted);
     log.expect_true(faulted, "mid-train stop: no done_fault");
-    log.expect_true($time >= start + WATCHDOG_CYCLES * bist_period(),
-                    "mid-train stop: fault early");
+    check_report(start, WATCH_RISE, "mid-train stop");
     bist_cycles(2);
     log.expect_true(fault_pulses == faults_before + 1, "mid-train stop: fault_set count");
     log.expect_true(test_ack === 1'b0, "mid-train stop: test_ack with the fault held");
@@ -231,20 +257,20 @@ module tb_clock_controller;
     faults_before = fault_pulses;
     @(negedge func_clk);
     func_running = 1'b0;
-    @(posedge bist_clk);
+    start_edge(WATCH_RISE);
     capture_req <= 1'b1;
     start = $time;
     hold_request_until_answer(start, faulted);
     log.expect_true(faulted, "stuck capture: no done_fault");
-    log.expect_true($time >= start + WATCHDOG_CYCLES * bist_period(), "stuck capture: fault early");
+    check_report(start, WATCH_RISE, "stuck capture");
     bist_cycles($urandom_range(300, 1));
 
-    @(posedge bist_clk);
+    start_edge(WATCH_MODE);
     test_mode <= 1'b0;
     start = $time;
     #1;
     log.expect_true(mode_open === 1'b1, "stuck mode change: mode_open low");
-    expect_fault_after(start, "stuck mode change");
+    expect_fault_after(start, WATCH_MODE, "stuck mode change");
     log.expect_true(mode_open === 1'b0, "stuck mode change: mode_open high after the fault");
     log.expect_true(fault_pulses == faults_before + 2, "stuck mode and capture: fault_set count");
     log.expect_true(done_fault === 1'b1, "stuck mode and capture: done_fault dropped");
@@ -316,6 +342,24 @@ module tb_clock_controller;
     end
   end
 
+  // watchdog prescaler
+  // The phase is drawn again at every bist_rst_n, as the one in the block restarts with it.
+  int unsigned tick_phase;
+  int unsigned tick_countdown;
+  time         tick_times     [$];
+
+  always @(posedge bist_clk or negedge bist_rst_n) begin
+    if (!bist_rst_n) begin
+      watchdog_tick  <= 1'b0;
+      tick_countdown <= tick_phase;
+      tick_times.delete();
+    end else begin
+      watchdog_tick  <= tick_countdown == 0;
+      tick_countdown <= (tick_countdown == 0) ? TICK_CYCLES - 1 : tick_countdown - 1;
+      if (tick_countdown == 0) tick_times.push_back($time);
+    end
+  end
+
   // gate enables as latched in the gates
   logic fast_latched;
   logic slow_latched;
@@ -372,8 +416,13 @@ module tb_clock_controller;
 
   int unsigned done_rises;
 
+  time last_fault_seen;
+
   always @(posedge bist_clk) begin
-    if (fault_set === 1'b1) fault_pulses++;
+    if (fault_set === 1'b1) begin
+      fault_pulses++;
+      last_fault_seen = $time;
+    end
   end
 
   always @(posedge capture_done) done_rises++;
@@ -408,6 +457,7 @@ module tb_clock_controller;
       glitch_armed  = 1'b0;
       compare_armed = 1'b0;
     end
+    tick_phase = $urandom_range(TICK_CYCLES - 1, 0);
     bist_rst_n = 1'b0;
     drive_idle();
     #(low_time);
@@ -424,6 +474,7 @@ module tb_clock_controller;
   task automatic new_clock_plan(plan_e kind);
     glitch_armed  = 1'b0;
     compare_armed = 1'b0;
+    tick_phase    = $urandom_range(TICK_CYCLES - 1, 0);
     bist_rst_n    = 1'b0;
     drive_idle();
     plan.pick(kind);
@@ -540,17 +591,65 @@ module tb_clock_controller;
     log.captures[pulses]++;
   endtask
 
-  task automatic expect_fault_after(time start, string what);
+  // A start in a cycle with a tick gives the earliest report, a start in the cycle after a tick
+  // the latest. Each watchdog takes the three kinds of start in turn.
+  int unsigned align_turn[3];
+
+  task automatic start_edge(watch_e kind);
+    align_e align;
+    align = align_e'(align_turn[kind] % 3);
+    align_turn[kind]++;
+    do
+      @(posedge bist_clk);
+    while ((align == ALIGN_EARLIEST && tick_countdown != 0) ||
+           (align == ALIGN_LATEST && tick_countdown != TICK_CYCLES - 1));
+  endtask
+
+  // start of the report cycle, the cycle of the sixteenth tick from the start cycle on
+  function automatic time expected_report(time start);
+    int unsigned ticks;
+    ticks = 0;
+    foreach (tick_times[i]) begin
+      if (tick_times[i] >= start) ticks++;
+      if (ticks == WATCHDOG_TICKS) return tick_times[i];
+    end
+    return 0;
+  endfunction
+
+  // Checks the last fault_set against the range and against this bench's own prescaler.
+  task automatic check_report(time start, watch_e kind, string what);
+    time         period;
+    time         expected;
+    int unsigned seen_cycles;
+    int unsigned expected_cycles;
+    bit          in_range;
+    bit          on_tick;
+    string       seen;
+    #1;
+    period = time'(bist_period());
+    expected = expected_report(start);
+    seen_cycles = int'((last_fault_seen - start) / period);
+    expected_cycles = (expected > start) ? int'((expected - start) / period) + 2 : 0;
+    in_range = last_fault_seen > start && seen_cycles >= FAULT_SEEN_EARLIEST &&
+        seen_cycles <= FAULT_SEEN_LATEST;
+    on_tick = expected != 0 && last_fault_seen == expected + 2 * period;
+    seen = $sformatf("%s: fault_set seen %0d cycles after the start", what, seen_cycles);
+    log.expect_true(in_range, $sformatf(
+                    "%s, not %0d to %0d", seen, FAULT_SEEN_EARLIEST, FAULT_SEEN_LATEST));
+    log.expect_true(on_tick, $sformatf("%s, not %0d", seen, expected_cycles));
+    if (on_tick && seen_cycles == FAULT_SEEN_EARLIEST) log.ends_reached[kind][0]++;
+    if (on_tick && seen_cycles == FAULT_SEEN_LATEST) log.ends_reached[kind][1]++;
+  endtask
+
+  task automatic expect_fault_after(time start, watch_e kind, string what);
     int unsigned faults_before;
-    time         earliest;
     time         latest;
     faults_before = fault_pulses;
-    earliest = start + WATCHDOG_CYCLES * bist_period();
-    latest = earliest + WATCHDOG_SLACK * bist_period();
+    latest = start + time'(FAULT_SEEN_LATEST + WATCHDOG_SLACK) * time'(bist_period());
     while (fault_pulses == faults_before && $time <= latest) @(posedge bist_clk);
     log.expect_true(fault_pulses == faults_before + 1, {what, ": no fault_set"});
-    log.expect_true($time >= earliest, {what, ": fault_set early"});
-    bist_cycles(WATCHDOG_CYCLES / 4);
+    check_report(start, kind, what);
+    bist_cycles(REPORT_LATEST / 4);
     log.expect_true(fault_pulses == faults_before + 1, {what, ": fault_set more than once"});
     log.watchdog_faults++;
   endtask
@@ -616,14 +715,56 @@ module tb_clock_controller;
     @(negedge func_clk);
     func_running  = 1'b0;
     compare_armed = 1'b0;
-    @(posedge bist_clk);
+    start_edge(WATCH_MODE);
     test_mode <= 1'b1;
     start = $time;
-    expect_fault_after(start, "stopped func_clk");
+    expect_fault_after(start, WATCH_MODE, "stopped func_clk");
     log.expect_true(test_ack === 1'b0, "test_ack with func_clk stopped");
     func_running = 1'b1;
     enter_test_mode();
     shift_burst(3);
+    leave_test_mode();
+  endtask
+
+  // After a test-mode report, a further change of test_mode with the clock still stopped
+  // restarts the watchdog from its own edge and is reported again.
+  task automatic stuck_mode_restarted();
+    int unsigned faults_before;
+    time         start;
+    @(negedge func_clk);
+    func_running  = 1'b0;
+    compare_armed = 1'b0;
+    faults_before = fault_pulses;
+    start_edge(WATCH_MODE);
+    test_mode <= 1'b1;
+    start = $time;
+    expect_fault_after(start, WATCH_MODE, "stuck entry");
+    log.expect_true(mode_open === 1'b0, "stuck entry: mode_open high after the fault");
+    bist_cycles($urandom_range(200, 1));
+
+    start_edge(WATCH_MODE);
+    test_mode <= 1'b0;
+    start = $time;
+    #1;
+    log.expect_true(mode_open === 1'b1, "stuck leave: mode_open low");
+    expect_fault_after(start, WATCH_MODE, "stuck leave");
+    log.expect_true(mode_open === 1'b0, "stuck leave: mode_open high after the fault");
+    log.expect_true(fault_pulses == faults_before + 2, "stuck entry and leave: fault_set count");
+    log.expect_true(test_ack === 1'b0, "stuck entry and leave: test_ack with func_clk stopped");
+
+    // the late handshake ends in functional mode
+    func_running = 1'b1;
+    #(12 * bist_period() + 12 * func_period());
+    finish_leave();
+    bist_cycles(4);
+    log.expect_true(test_ack === 1'b0 && mode_open === 1'b0,
+                    "stuck entry and leave: not back in functional mode");
+    log.expect_true(fault_pulses == faults_before + 2,
+                    "stuck entry and leave: fault_set after the clock resumed");
+    log.mode_restarts++;
+
+    enter_test_mode();
+    shift_burst(2);
     leave_test_mode();
   endtask
 
@@ -639,10 +780,10 @@ module tb_clock_controller;
     wait (capture_done === 1'b1);
     @(negedge func_clk);
     func_running = 1'b0;
-    @(posedge bist_clk);
+    start_edge(WATCH_FALL);
     capture_req <= 1'b0;
     start = $time;
-    expect_fault_after(start, "done never falls");
+    expect_fault_after(start, WATCH_FALL, "done never falls");
     log.expect_true(done_fault === 1'b1 && capture_done === 1'b1, "done_fault not held");
 
     // the slow gate stays shut while done is stuck
@@ -678,12 +819,17 @@ module tb_clock_controller;
     func_running = 1'b0;
     @(posedge bist_clk);
     capture_req <= 1'b1;
-    bist_cycles($urandom_range(20, 2));
+
+    // A hold of many ticks checks that the falling edge restarts the watchdog.
+    if ($urandom_range(1, 0) == 1) bist_cycles($urandom_range(20, 1));
+    else bist_cycles($urandom_range(REPORT_EARLIEST - 8, TICK_CYCLES));
+    past_watchdog = $urandom_range(1, 0) == 1;
+    if (past_watchdog) start_edge(WATCH_FALL);
+    else @(posedge bist_clk);
     capture_req <= 1'b0;
     start = $time;
-    past_watchdog = $urandom_range(1, 0) == 1;
     if (past_watchdog) begin
-      expect_fault_after(start, "withdrawn capture");
+      expect_fault_after(start, WATCH_FALL, "withdrawn capture");
       log.expect_true(done_fault === 1'b1, "done_fault not set for a withdrawn capture");
     end else begin
       bist_cycles($urandom_range(60, 4));
@@ -723,6 +869,7 @@ module tb_clock_controller;
     int unsigned watch_cycles;
     int unsigned answer_cycles;
     time         start;
+    int unsigned report_cycles;
     time         restart_at;
     time         latest;
     time         deadline;
@@ -735,11 +882,15 @@ module tb_clock_controller;
     func_running = 1'b0;
     #1;
     rises_before = dom_rises;
-    @(posedge bist_clk);
+    if (restart_late) @(posedge bist_clk);
+    else start_edge(WATCH_RISE);
     capture_req <= 1'b1;
     start = $time;
-    watch_cycles = WATCHDOG_CYCLES + WATCHDOG_SLACK;
-    restart_at = start + $urandom_range(WATCHDOG_CYCLES + 8, WATCHDOG_CYCLES - 8) * bist_period();
+    watch_cycles = FAULT_SEEN_LATEST + WATCHDOG_SLACK;
+
+    // the countdown gives the cycle of the next tick, so the restart lands near the report
+    report_cycles = tick_countdown + REPORT_EARLIEST;
+    restart_at = start + $urandom_range(report_cycles + 8, report_cycles - 8) * bist_period();
     latest = start + watch_cycles * bist_period();
     while (capture_done !== 1'b1 && done_fault !== 1'b1 && $time <= latest) begin
       if (restart_late && $time >= restart_at) func_running = 1'b1;
@@ -750,8 +901,7 @@ module tb_clock_controller;
     faulted = done_fault === 1'b1;
     log.expect_true(faulted || (restart_late && capture_done === 1'b1),
                     "stopped capture: request neither answered nor faulted");
-    log.expect_true(!faulted || $time >= start + WATCHDOG_CYCLES * bist_period(),
-                    "stopped capture: done_fault early");
+    if (faulted) check_report(start, WATCH_RISE, "stopped capture");
 
     if (!restart_late) begin
       log.expect_true(fault_pulses == faults_before + 1, "stopped capture: no fault_set");
@@ -761,7 +911,7 @@ module tb_clock_controller;
       shift_en <= 1'b1;
       bist_cycles(4);
       shift_en <= 1'b0;
-      bist_cycles(WATCHDOG_CYCLES + WATCHDOG_SLACK);
+      bist_cycles(REPORT_LATEST + WATCHDOG_SLACK);
       log.expect_true(dom_rises == rises_before, "stopped capture: slow gate open after the fault");
       log.expect_true(done_fault === 1'b1 && fast_idle === 1'b1,
                       "stopped capture: done_fault not held");
@@ -825,6 +975,7 @@ module tb_clock_controller;
       capture_stopped_mid_train();
       leave_with_open_request();
       if (round % 2 == 1) stuck_mode_and_capture();
+      if (round % 4 == 3) stuck_mode_restarted();
     end
 
     $display("captures per PULSES: %0d %0d %0d %0d", log.captures[0], log.captures[1],
@@ -835,6 +986,15 @@ module tb_clock_controller;
              log.late_answers, log.late_restarts);
     $display("mid-train stops %0d, stuck mode and capture %0d, open requests left %0d",
              log.mid_train_stops, log.double_faults, log.discarded_requests);
+    $display("test-mode watchdog restarts %0d", log.mode_restarts);
+    foreach (log.ends_reached[kind]) begin
+      watch_e watch;
+      watch = watch_e'(kind);
+      $display("%s reports at the earliest cycle %0d, at the latest %0d", watch.name(),
+               log.ends_reached[kind][0], log.ends_reached[kind][1]);
+      log.expect_true(log.ends_reached[kind][0] != 0 && log.ends_reached[kind][1] != 0, {
+                      watch.name(), ": an end of the report range not reached"});
+    end
     $display("checks %0d, errors %0d", log.checks, log.errors);
     if (log.errors != 0) $fatal(1, "TEST FAILED clock_controller");
     $display("TEST PASSED clock_controller");
