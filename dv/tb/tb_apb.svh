@@ -1,5 +1,6 @@
   // apb4 master
   time apb_edge_time = 0;
+  time apb_take_time = 0;
   int apb_last_cycles = 0;
 
   initial begin
@@ -31,6 +32,7 @@
     pprot = 3'(~0);
     cycles = 1;
     @(posedge pclk);
+    apb_take_time = $time;
     #1;
     penable = 1'b1;
     cycles = 2;

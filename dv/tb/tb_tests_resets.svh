@@ -762,6 +762,32 @@
     cs_report("clock fault");
   endtask
 
+  // CLOCK_ERROR reads 1 from a cycle this many cycles after the watchdog starts
+  localparam int CLOCK_ERROR_EARLIEST =
+      (CLOCK_WATCHDOG_TICKS - 1) * CLOCK_WATCHDOG_TICK_CYCLES + 2;
+  localparam int CLOCK_ERROR_LATEST = CLOCK_WATCHDOG_TICKS * CLOCK_WATCHDOG_TICK_CYCLES + 1;
+
+  // bist_clk rises while an access is timed in engine cycles, cycle k starting at rise k
+  time bist_rise_log[$];
+  bit bist_rise_logging = 1'b0;
+
+  always @(posedge bist_clk) if (bist_rise_logging) bist_rise_log.push_back($time);
+
+  // An APB access is served no earlier than the cycle that starts at the second rise after its
+  // take, behind the two flops of the request synchronizer.
+  function automatic int served_first(time take);
+    foreach (bist_rise_log[k]) if (bist_rise_log[k] > take) return k + 1;
+    return bist_rise_log.size() + 1;
+  endfunction
+
+  // Its acknowledge, raised at the end of the cycle served, passes two pclk flops before the edge
+  // that samples PREADY, so that cycle ends more than two pclk periods before that edge.
+  function automatic int served_last(time ready);
+    int rises = 0;
+    foreach (bist_rise_log[k]) if (bist_rise_log[k] + time'(4 * pclk_half) < ready) rises++;
+    return rises - 2;
+  endfunction
+
   // DR-14: a stuck mode change on top of a stuck capture, then test mode left with the capture
   // request open and entered again, with +resume=before or after the second entry
   task automatic test_clock_fault_mode();
@@ -776,26 +802,57 @@
     int cycles;
     int written;
     int flagged = -1;
+    int write_first;
+    int write_last;
+    int read_first;
+    int read_last;
+    int zero_first = -1;
     void'($value$plusargs("resume=%s", resume));
     enter_test_mode(MASTER_APB, 1'b0);
     faulted_lbist_run(cfg, domain, stop_at, 1'b1, "capture cut before the mode change");
 
     // test mode left with the faulted domain's clock still stopped
+    // The watchdog starts in the cycle after the one that serves the write.
+    bist_rise_log.delete();
+    bist_rise_logging = 1'b1;
     reg_write_ok(MASTER_APB, ADDR_CTRL, 32'd0);
     written = cs_cycle;
+    write_first = served_first(apb_take_time);
+    write_last = served_last(apb_edge_time);
+    check(write_first <= write_last, $sformatf(
+          "CTRL write served between cycles %0d and %0d of its own crossing", write_first,
+          write_last));
     status_peek(status);
     check(status[STATUS_TEST_ACTIVE_BIT] === 1'b0, "TEST_ACTIVE set after TEST_MODE cleared");
     apb_transfer(1'b1, ADDR_CTRL * 4, 32'd1 << CTRL_TEST_MODE_BIT, 4'hF, rdata, error, cycles);
     check(error, "CTRL write accepted while the mode change is open");
+
+    // Each read is served in a window of cycles given by its own crossing. A read of 0 must be
+    // served before the latest cycle that can show the report, and the first read of 1 no
+    // earlier than the earliest.
     for (int i = 0; i < 400 && flagged < 0; i++) begin
       status_peek(status);
-      if (status[STATUS_CLOCK_ERROR_BIT] === 1'b1) flagged = cs_cycle - written;
+      read_first = served_first(apb_take_time);
+      read_last  = served_last(apb_edge_time);
+      if (status[STATUS_CLOCK_ERROR_BIT] === 1'b1) begin
+        flagged = cs_cycle - written;
+        check(read_last >= write_first + 1 + CLOCK_ERROR_EARLIEST, $sformatf(
+              "stuck mode change: CLOCK_ERROR read served by cycle %0d, write served from %0d",
+              read_last, write_first));
+      end else begin
+        zero_first = read_first;
+        check(read_first < write_last + 1 + CLOCK_ERROR_LATEST, $sformatf(
+              "stuck mode change: CLOCK_ERROR 0 read served from cycle %0d, write served by %0d",
+              read_first, write_last));
+      end
     end
+    bist_rise_logging = 1'b0;
+    bist_rise_log.delete();
     $display("stuck mode change reported %0d bist_clk cycles after the write completed",
              flagged);
-    check(flagged >= CLOCK_WATCHDOG_CYCLES - 16 && flagged <= CLOCK_WATCHDOG_CYCLES + 64,
-          $sformatf("stuck mode change reported after %0d cycles, watchdog %0d", flagged,
-                    CLOCK_WATCHDOG_CYCLES));
+    $display("CTRL write served in cycles %0d to %0d, last read of 0 from %0d, first of 1 by %0d",
+             write_first, write_last, zero_first, read_last);
+    check(flagged >= 0, "stuck mode change not reported");
     check(status[STATUS_DOMAIN_FAULT_LSB+:8] === 8'(1 << domain),
           $sformatf("DOMAIN_FAULT %02h for the stuck mode change", status[STATUS_DOMAIN_FAULT_LSB+:8]));
     clb_model_clock_fault(domain);
