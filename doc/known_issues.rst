@@ -113,3 +113,13 @@ Weaknesses
    * - Compressed-scan capture with live pins is not tested.
      - The tests load CLAMP so that ``core_in`` stays 0, which the model
        assumes.
+   * - The top-level test of the watchdog range places the report only
+       within about 30 ``bist_clk`` cycles.
+     - ``clock_fault_mode`` sees CLOCK_ERROR through APB reads, and each read
+       and the CTRL write are placed in their engine cycle only within the
+       bounds of their synchronizers. In its runs under ``make test`` the CTRL
+       write fell in a window of up to 11 cycles, and the last read of 0 and
+       the first read of 1 were up to 26 cycles apart. The prescaler's phase
+       is not set from the ports, so the ends of the range are reached only
+       in the clock controller's unit testbench, which checks every report to
+       the cycle.
