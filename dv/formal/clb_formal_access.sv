@@ -265,8 +265,8 @@ module clb_formal_access
   access_req_t                  tracked_payload = '0;
   logic                         tracked_open = 1'b0;
   logic                         reset_failed = 1'b0;
-  logic                         requester_reset_seen = 1'b0;
-  logic                         any_reset_seen = 1'b0;
+  logic                         requester_reset_seen;
+  logic                         any_reset_seen;
   logic        [WAIT_WIDTH-1:0] wait_cycles = '0;
   logic                         finish;
   logic                         report_reset_failure;
@@ -307,30 +307,24 @@ module clb_formal_access
   end
 
   // resets seen since the take
-  // Set asynchronously, because a reset pulse may fall between two steps of
-  // the formal clock.
+  // Every reset changes only at a step, so a flag that includes the current
+  // step needs no asynchronous set. The formal clock then has no asynchronous
+  // input and becomes the solver's own step.
   logic requester_reset_now;
   logic any_reset_now;
+  logic requester_reset_before = 1'b0;
+  logic any_reset_before = 1'b0;
 
   // A Test-Logic-Reset counts once it has reached the requester's reset,
   // which needs a clock edge.
   assign requester_reset_now = tracked_taken && (raw_reset || !requester_rst_n);
   assign any_reset_now = requester_reset_now || (tracked_taken && !bist_rst_n);
+  assign requester_reset_seen = requester_reset_before || requester_reset_now;
+  assign any_reset_seen = any_reset_before || any_reset_now;
 
-  always_ff @(posedge step_clk or posedge requester_reset_now) begin
-    if (requester_reset_now) begin
-      requester_reset_seen <= 1'b1;
-    end else begin
-      requester_reset_seen <= requester_reset_seen;
-    end
-  end
-
-  always_ff @(posedge step_clk or posedge any_reset_now) begin
-    if (any_reset_now) begin
-      any_reset_seen <= 1'b1;
-    end else begin
-      any_reset_seen <= any_reset_seen;
-    end
+  always_ff @(posedge step_clk) begin
+    requester_reset_before <= requester_reset_seen;
+    any_reset_before       <= any_reset_seen;
   end
 
   // tracked access, engine side
