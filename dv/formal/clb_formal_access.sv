@@ -261,6 +261,18 @@ module clb_formal_access
       .serve_rsp    (serve_rsp)
   );
 
+  // stranded request
+  // The request is high at an unarmed responder whose flush has closed, with
+  // no acknowledge and no engine-reset flag on the way. Neither side leaves
+  // this state before the next reset.
+  logic stranded;
+
+  assign stranded = u_requester.link_ready && engine_req && !engine_ack &&
+      u_requester.u_ack_sync.stage == '0 && !u_requester.reset_flag &&
+      u_requester.u_reset_flag_sync.stage == '0 && u_responder.flush_seen && !engine_armed &&
+      !engine_flush_ack && u_responder.u_flush_sync.stage == '0 &&
+      u_responder.u_req_sync.stage == '1;
+
   // tracked access, requester side
   access_req_t                  tracked_payload = '0;
   logic                         tracked_open = 1'b0;
@@ -373,6 +385,9 @@ module clb_formal_access
   assert property (@(posedge requester_clk) !tracked_open || any_reset_seen ||
       wait_cycles <= WAIT_WIDTH'(PROGRESS_LIMIT));
 
+  request_never_stranded :
+  assert property (@(posedge bist_clk) !stranded);
+
   tracked_executed :
   cover property (@(posedge requester_clk) report_ok);
 
@@ -402,6 +417,10 @@ module clb_formal_access
   read_data_of_access :
   assert property (@(posedge requester_clk) report_ok |-> done_rsp.rdata == tracked_payload.wdata)
   else $error("response belongs to another access");
+
+  request_never_stranded :
+  assert property (@(posedge bist_clk) !stranded)
+  else $error("request stranded at an unarmed responder");
 
   progress_bounded :
   assert property (@(posedge requester_clk) disable iff (any_reset_seen)
