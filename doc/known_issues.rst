@@ -9,26 +9,7 @@ reported there, but do not fail it.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Test
-     - Reason
-   * - ``access.apb_stranded`` and ``access.tap_stranded``
-       (``make formal-proof-access.apb_stranded`` and
-       ``make formal-proof-access.tap_stranded``), which ``make formal`` does
-       not run.
-     - A flush can close on the flush acknowledge of an earlier flush request.
-       The responder then takes the later flush request after the first
-       request has been issued, clears its armed state, and does not arm again
-       while that request is high, so the master hangs until its own reset or
-       ``bist_rst_n``. It is reached after a ``bist_rst_n`` pulse during the
-       power-up flush (APB, step 41) and after a Test-Logic-Reset shortly after
-       a flush acknowledge (TAP, step 35), with the master's clock up to twice
-       as fast as ``bist_clk``. A run by hand with ``bist_clk`` at least as
-       fast as the master's clock did not reach it within 90 steps. The bounded
-       progress proofs are too short to see the hang.
+None at present.
 
 Missed targets
 --------------

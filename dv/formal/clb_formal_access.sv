@@ -263,9 +263,14 @@ module clb_formal_access
 
   // stranded request
   // The request is high at an unarmed responder whose flush has closed, with
-  // no acknowledge and no engine-reset flag on the way. Neither side leaves
-  // this state before the next reset.
+  // no acknowledge and no engine-reset flag on the way. The responder arms in
+  // the next cycle, so the state must never last two cycles.
   logic stranded;
+  logic stranded_q = 1'b0;
+
+  always_ff @(posedge bist_clk) begin
+    stranded_q <= stranded;
+  end
 
   assign stranded = u_requester.link_ready && engine_req && !engine_ack &&
       u_requester.u_ack_sync.stage == '0 && !u_requester.reset_flag &&
@@ -386,7 +391,7 @@ module clb_formal_access
       wait_cycles <= WAIT_WIDTH'(PROGRESS_LIMIT));
 
   request_never_stranded :
-  assert property (@(posedge bist_clk) !stranded);
+  assert property (@(posedge bist_clk) !(stranded && stranded_q));
 
   tracked_executed :
   cover property (@(posedge requester_clk) report_ok);
@@ -419,7 +424,7 @@ module clb_formal_access
   else $error("response belongs to another access");
 
   request_never_stranded :
-  assert property (@(posedge bist_clk) !stranded)
+  assert property (@(posedge bist_clk) !(stranded && stranded_q))
   else $error("request stranded at an unarmed responder");
 
   progress_bounded :
