@@ -261,12 +261,29 @@ module clb_formal_access
       .serve_rsp    (serve_rsp)
   );
 
+  // stranded request
+  // The request is high at an unarmed responder whose flush has closed, with
+  // no acknowledge and no engine-reset flag on the way. The responder arms in
+  // the next cycle, so the state must never last two cycles.
+  logic stranded;
+  logic stranded_q = 1'b0;
+
+  always_ff @(posedge bist_clk) begin
+    stranded_q <= stranded;
+  end
+
+  assign stranded = u_requester.link_ready && engine_req && !engine_ack &&
+      u_requester.u_ack_sync.stage == '0 && !u_requester.reset_flag &&
+      u_requester.u_reset_flag_sync.stage == '0 && u_responder.flush_seen && !engine_armed &&
+      !engine_flush_ack && u_responder.u_flush_sync.stage == '0 &&
+      u_responder.u_req_sync.stage == '1;
+
   // tracked access, requester side
   access_req_t                  tracked_payload = '0;
   logic                         tracked_open = 1'b0;
   logic                         reset_failed = 1'b0;
-  logic                         requester_reset_seen = 1'b0;
-  logic                         any_reset_seen = 1'b0;
+  logic                         requester_reset_seen;
+  logic                         any_reset_seen;
   logic        [WAIT_WIDTH-1:0] wait_cycles = '0;
   logic                         finish;
   logic                         report_reset_failure;
@@ -307,30 +324,24 @@ module clb_formal_access
   end
 
   // resets seen since the take
-  // Set asynchronously, because a reset pulse may fall between two steps of
-  // the formal clock.
+  // Every reset changes only at a step, so a flag that includes the current
+  // step needs no asynchronous set. The formal clock then has no asynchronous
+  // input and becomes the solver's own step.
   logic requester_reset_now;
   logic any_reset_now;
+  logic requester_reset_before = 1'b0;
+  logic any_reset_before = 1'b0;
 
   // A Test-Logic-Reset counts once it has reached the requester's reset,
   // which needs a clock edge.
   assign requester_reset_now = tracked_taken && (raw_reset || !requester_rst_n);
   assign any_reset_now = requester_reset_now || (tracked_taken && !bist_rst_n);
+  assign requester_reset_seen = requester_reset_before || requester_reset_now;
+  assign any_reset_seen = any_reset_before || any_reset_now;
 
-  always_ff @(posedge step_clk or posedge requester_reset_now) begin
-    if (requester_reset_now) begin
-      requester_reset_seen <= 1'b1;
-    end else begin
-      requester_reset_seen <= requester_reset_seen;
-    end
-  end
-
-  always_ff @(posedge step_clk or posedge any_reset_now) begin
-    if (any_reset_now) begin
-      any_reset_seen <= 1'b1;
-    end else begin
-      any_reset_seen <= any_reset_seen;
-    end
+  always_ff @(posedge step_clk) begin
+    requester_reset_before <= requester_reset_seen;
+    any_reset_before       <= any_reset_seen;
   end
 
   // tracked access, engine side
@@ -379,6 +390,9 @@ module clb_formal_access
   assert property (@(posedge requester_clk) !tracked_open || any_reset_seen ||
       wait_cycles <= WAIT_WIDTH'(PROGRESS_LIMIT));
 
+  request_never_stranded :
+  assert property (@(posedge bist_clk) !(stranded && stranded_q));
+
   tracked_executed :
   cover property (@(posedge requester_clk) report_ok);
 
@@ -408,6 +422,10 @@ module clb_formal_access
   read_data_of_access :
   assert property (@(posedge requester_clk) report_ok |-> done_rsp.rdata == tracked_payload.wdata)
   else $error("response belongs to another access");
+
+  request_never_stranded :
+  assert property (@(posedge bist_clk) !(stranded && stranded_q))
+  else $error("request stranded at an unarmed responder");
 
   progress_bounded :
   assert property (@(posedge requester_clk) disable iff (any_reset_seen)
