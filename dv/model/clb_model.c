@@ -305,12 +305,13 @@ static void capture_pulse(int num_chains, int num_domains, int num_io, int lengt
                                         ? saved
                                         : state + (size_t)neighbor_chain * length;
     unsigned char pin = core_in ? core_in[c % num_io] : 0;
+    int pin_position = (c / num_io) % length;
 
     for (i = 0; i < length; i++) {
       unsigned char next_bit = own[(i + 1) % length];
       unsigned char term = logic_and(next_bit, logic_not(neighbor[i]));
       unsigned char bit = logic_xor(own[i], term);
-      if (i == 0) bit = logic_xor(bit, pin);
+      if (i == pin_position) bit = logic_xor(bit, pin);
       scratch[i] = bit;
     }
     if (x_source && x_source[c]) scratch[0] = CLB_MODEL_BIT_X;

@@ -13,7 +13,7 @@ REPOSITORY = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__f
 CORE_SOURCE = os.path.join(REPOSITORY, "dv", "tests", "cases", "core_capture.v")
 
 # (chains, domains, pins, length)
-CONFIGURATIONS = [(8, 4, 8, 4), (12, 3, 8, 5)]
+CONFIGURATIONS = [(8, 4, 8, 4), (12, 3, 8, 5), (20, 4, 4, 3)]
 SAMPLES = 512
 
 # the simple gates that synthesis leaves after abc -g

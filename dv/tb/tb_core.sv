@@ -72,11 +72,15 @@ module tb_core #(
   task automatic capture_domain(int domain);
     for (int c = domain; c < NUM_CHAINS; c += NUM_DOMAINS) begin
       int neighbour = c + 1 == NUM_CHAINS ? 0 : c + 1;
+      // Pin c mod NUM_IO enters a different position for each group of NUM_IO chains, so that
+      // the chains of one compactor channel do not cancel a pin in one unload cycle.
+      int pin_position = (c / NUM_IO) % length;
       for (int i = 0; i < length; i++) begin
         int next = i + 1 == length ? 0 : i + 1;
         captured[i] = chain_bit(c, i) ^ (chain_bit(c, next) & ~chain_bit(neighbour, i));
       end
-      captured[0] = x_source[c] ? 1'bx : captured[0] ^ core_in[c%NUM_IO];
+      captured[pin_position] = captured[pin_position] ^ core_in[c%NUM_IO];
+      if (x_source[c]) captured[0] = 1'bx;
       for (int i = 0; i < length; i++) bits[c][slot(c, i)] = captured[i];
       domain_out[domain][c] <= captured[length-1];
     end

@@ -17,7 +17,7 @@ module core_capture #(
         wire current = state[chain*LENGTH+bit_index];
         wire follower = state[chain*LENGTH+(bit_index+1)%LENGTH];
         wire neighbour = state[((chain+1)%NUM_CHAINS)*LENGTH+bit_index];
-        wire pin = (bit_index == 0) ? core_in[chain%NUM_IO] : 1'b0;
+        wire pin = (bit_index == (chain / NUM_IO) % LENGTH) ? core_in[chain%NUM_IO] : 1'b0;
         wire captured = current ^ (follower & ~neighbour) ^ pin;
         assign next[chain*LENGTH+bit_index] = capture[chain%NUM_DOMAINS] ? captured : current;
       end
