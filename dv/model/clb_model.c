@@ -10,6 +10,8 @@
 #define GROUP_WIDTH 16
 #define TOGGLE_WIDTH 16
 #define MAX_CHAINS 512
+#define MAX_IO 32
+#define MAX_LANES 16
 #define MAX_DOMAINS 8
 #define MAX_CHAIN_LENGTH 4096
 #define MAX_TOGGLE_WEIGHT 4
@@ -65,6 +67,16 @@
 #define CAPTURE_CFG_DOMAIN_ENABLE_LSB 16
 #define TOGGLE_CFG_MASK 0xFFFF0071u
 #define TOGGLE_CFG_ENABLE (1u << 0)
+
+/* instructions that decide what core_in shows */
+#define OPCODE_EXTEST 0x00
+#define OPCODE_IDCODE 0x01
+#define OPCODE_SAMPLE 0x02
+#define OPCODE_PRELOAD 0x03
+#define OPCODE_CLAMP 0x04
+#define OPCODE_HIGHZ 0x05
+#define OPCODE_EXTEST_PULSE 0x06
+#define OPCODE_EXTEST_TRAIN 0x07
 
 #define MASK_OP_NONE 0
 #define MASK_OP_MASK_ONE 1
@@ -122,6 +134,13 @@ struct compressed_state {
   unsigned char *loaded;
 };
 
+/* boundary-scan state that reaches core_in, 0, 1 or x per pin */
+struct pin_state {
+  int instruction;
+  unsigned char input_update[MAX_IO];
+  unsigned char pad_in[MAX_IO];
+};
+
 static struct {
   int num_chains;
   int num_channels;
@@ -141,6 +160,7 @@ static struct {
   struct run_state run;
   struct lbist_result lbist;
   struct compressed_state cs;
+  struct pin_state pins;
   int core_length;
   int core_base;
   unsigned char *core;
@@ -398,11 +418,52 @@ static unsigned capture_domain_mask(unsigned pattern) {
   return 0;
 }
 
+/* pin state */
+static int instruction_isolates(int instruction) {
+  switch (instruction) {
+    case OPCODE_EXTEST:
+    case OPCODE_CLAMP:
+    case OPCODE_HIGHZ:
+    case OPCODE_EXTEST_PULSE:
+    case OPCODE_EXTEST_TRAIN:
+      return 1;
+    default:
+      return 0;
+  }
+}
+
+static int instruction_selects_boundary(int instruction) {
+  switch (instruction) {
+    case OPCODE_EXTEST:
+    case OPCODE_SAMPLE:
+    case OPCODE_PRELOAD:
+    case OPCODE_EXTEST_PULSE:
+    case OPCODE_EXTEST_TRAIN:
+      return 1;
+    default:
+      return 0;
+  }
+}
+
+static void pins_core_in(unsigned char *core_in) {
+  int safe = (model.regs.ctrl & CTRL_TEST_MODE) && !(model.regs.ctrl & CTRL_MODE);
+  int isolate = instruction_isolates(model.pins.instruction);
+  int i;
+  for (i = 0; i < model.num_io; i++) {
+    if (safe)
+      core_in[i] = CLB_MODEL_BIT_0;
+    else
+      core_in[i] = isolate ? model.pins.input_update[i] : model.pins.pad_in[i];
+  }
+}
+
 /* returns 1 when a stopped domain faulted, which ends the run with no further capture */
 static int core_capture_pattern(unsigned pattern) {
   unsigned domains = capture_domain_mask(pattern);
+  unsigned char core_in[MAX_IO];
   int d, pulse;
   core_normalize();
+  pins_core_in(core_in);
   for (d = 0; d < model.num_domains; d++) {
     int pulses = (int)((model.regs.pulse_cfg >> (2 * d)) & 3u) + 1;
     if (!((domains >> d) & 1u)) continue;
@@ -412,7 +473,7 @@ static int core_capture_pattern(unsigned pattern) {
     }
     for (pulse = 0; pulse < pulses; pulse++)
       capture_pulse(model.num_chains, model.num_domains, model.num_io, model.core_length, d,
-                    model.core, NULL, model.x_source, model.row_scratch, model.row_saved);
+                    model.core, core_in, model.x_source, model.row_scratch, model.row_saved);
   }
   return 0;
 }
@@ -1037,6 +1098,8 @@ void clb_model_init(int num_chains, int num_channels, int num_domains, int num_l
   if (num_domains > MAX_DOMAINS) num_domains = MAX_DOMAINS;
   if (num_domains < 1) num_domains = 1;
   if (num_channels < 1) num_channels = 1;
+  if (num_io > MAX_IO) num_io = MAX_IO;
+  if (num_lanes > MAX_LANES) num_lanes = MAX_LANES;
   model.num_chains = num_chains;
   model.num_channels = num_channels;
   model.num_domains = num_domains;
@@ -1055,6 +1118,8 @@ void clb_model_init(int num_chains, int num_channels, int num_domains, int num_l
 
   registers_reset();
   core_resize(1);
+  clb_model_pins_trst();
+  memset(model.pins.pad_in, CLB_MODEL_BIT_X, sizeof(model.pins.pad_in));
 }
 
 void clb_model_engine_reset(void) {
@@ -1321,4 +1386,62 @@ unsigned int clb_model_cs_chain_bit(int chain, int pos) {
       pos >= model.core_length)
     return CLB_MODEL_BIT_X;
   return model.cs.loaded[(size_t)chain * model.core_length + pos];
+}
+
+/* boundary scan seen by the core */
+void clb_model_pins_trst(void) {
+  model.pins.instruction = OPCODE_IDCODE;
+  memset(model.pins.input_update, CLB_MODEL_BIT_0, sizeof(model.pins.input_update));
+}
+
+void clb_model_pins_instruction(int opcode) { model.pins.instruction = opcode & 0x1F; }
+
+/* Cell k ends a scan of count bits holding bit count - length + k. Cells that the scan did not
+ * reach hold captured values, which are taken as unknown. */
+void clb_model_pins_update_dr(const svBitVecVal *bits, int count) {
+  int length = 3 * model.num_io + 3 * model.num_lanes;
+  int i;
+  if (!instruction_selects_boundary(model.pins.instruction)) return;
+  for (i = 0; i < model.num_io; i++) {
+    int cell = 3 * i;
+    int from_end = length - 1 - cell;
+    int position = CLB_MODEL_DR_WINDOW - 1 - from_end;
+    if (count < length - cell || position < 0) {
+      model.pins.input_update[i] = CLB_MODEL_BIT_X;
+      continue;
+    }
+    model.pins.input_update[i] = (unsigned char)((bits[position / 32] >> (position % 32)) & 1u);
+  }
+}
+
+void clb_model_pins_pad_in(unsigned int value, unsigned int known) {
+  int i;
+  for (i = 0; i < model.num_io; i++) {
+    if ((known >> i) & 1u)
+      model.pins.pad_in[i] = (unsigned char)((value >> i) & 1u);
+    else
+      model.pins.pad_in[i] = CLB_MODEL_BIT_X;
+  }
+}
+
+unsigned int clb_model_pins_core_in(void) {
+  unsigned char core_in[MAX_IO];
+  unsigned value = 0;
+  int i;
+  pins_core_in(core_in);
+  for (i = 0; i < model.num_io; i++) {
+    if (core_in[i] == CLB_MODEL_BIT_1) value |= 1u << i;
+  }
+  return value;
+}
+
+unsigned int clb_model_pins_core_in_known(void) {
+  unsigned char core_in[MAX_IO];
+  unsigned known = 0;
+  int i;
+  pins_core_in(core_in);
+  for (i = 0; i < model.num_io; i++) {
+    if (core_in[i] != CLB_MODEL_BIT_X) known |= 1u << i;
+  }
+  return known;
 }

@@ -60,6 +60,16 @@ int clb_model_capture_domains(int pattern);
 void clb_model_core_set_x(int chain, int is_x);
 void clb_model_domain_stopped(int domain, int stopped);
 
+/* boundary-scan pin state, bit CLB_MODEL_DR_WINDOW - 1 of a data register scan is the last
+ * bit shifted in */
+#define CLB_MODEL_DR_WINDOW 256
+void clb_model_pins_trst(void);
+void clb_model_pins_instruction(int opcode);
+void clb_model_pins_update_dr(const svBitVecVal *bits, int count);
+void clb_model_pins_pad_in(unsigned int value, unsigned int known);
+unsigned int clb_model_pins_core_in(void);
+unsigned int clb_model_pins_core_in_known(void);
+
 /* compressed scan */
 int clb_model_cs_pattern(int num_high_cycles, const svOpenArrayHandle words);
 unsigned int clb_model_cs_scan_out(int shift);

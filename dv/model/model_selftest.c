@@ -776,6 +776,70 @@ static void test_encoder_rank(unsigned toggle_cfg) {
   free(content);
 }
 
+/* core_in by the pin table, 16 pins and 8 lanes, so the boundary register is 72 cells */
+static void boundary_window(unsigned inputs, svBitVecVal *window) {
+  int length = 72;
+  int i;
+  memset(window, 0, sizeof(svBitVecVal) * (CLB_MODEL_DR_WINDOW / 32));
+  for (i = 0; i < 16; i++) {
+    int position = CLB_MODEL_DR_WINDOW - length + 3 * i;
+    if ((inputs >> i) & 1u) window[position / 32] |= 1u << (position % 32);
+  }
+}
+
+static void test_pin_states(void) {
+  svBitVecVal window[CLB_MODEL_DR_WINDOW / 32];
+  clb_model_init(128, 4, 4, 8, 16);
+  check(reg_write(1, 0x003, 0x3) == 0, "pins: compressed-scan mode");
+  clb_model_mode_change_closed();
+  check(clb_model_pins_core_in_known() == 0, "pins: pads unknown until given");
+  clb_model_pins_pad_in(0xA5C3u, 0xFFFFu);
+  check(clb_model_pins_core_in() == 0xA5C3u && clb_model_pins_core_in_known() == 0xFFFFu,
+        "pins: idcode follows pad_in");
+
+  /* preload, then the isolating instructions */
+  clb_model_pins_instruction(0x03);
+  boundary_window(0x1234u, window);
+  clb_model_pins_update_dr(window, 72);
+  check(clb_model_pins_core_in() == 0xA5C3u, "pins: preload leaves pad_in");
+  clb_model_pins_instruction(0x00);
+  check(clb_model_pins_core_in() == 0x1234u, "pins: extest shows the preloaded cells");
+  clb_model_pins_instruction(0x04);
+  check(clb_model_pins_core_in() == 0x1234u, "pins: clamp shows the update stage");
+  boundary_window(0xFFFFu, window);
+  clb_model_pins_update_dr(window, 72);
+  check(clb_model_pins_core_in() == 0x1234u, "pins: clamp selects no boundary register");
+  clb_model_pins_instruction(0x05);
+  check(clb_model_pins_core_in() == 0x1234u, "pins: highz shows the update stage");
+  clb_model_pins_instruction(0x1F);
+  check(clb_model_pins_core_in() == 0xA5C3u, "pins: bypass follows pad_in");
+  clb_model_pins_instruction(0x15);
+  check(clb_model_pins_core_in() == 0xA5C3u, "pins: unlisted opcode follows pad_in");
+  clb_model_pins_instruction(0x07);
+  boundary_window(0x8001u, window);
+  clb_model_pins_update_dr(window, 100);
+  check(clb_model_pins_core_in() == 0x8001u, "pins: longer scan keeps the last bits");
+  clb_model_pins_update_dr(window, 30);
+  check(clb_model_pins_core_in_known() == 0xC000u, "pins: short scan leaves cells unknown");
+
+  /* lbist safe state forces 0 under every instruction */
+  check(reg_write(1, 0x003, 0x2) == 0, "pins: lbist mode");
+  check(clb_model_pins_core_in() == 0 && clb_model_pins_core_in_known() == 0xFFFFu,
+        "pins: lbist forces 0");
+  clb_model_pins_instruction(0x02);
+  check(clb_model_pins_core_in() == 0, "pins: lbist forces 0 under sample");
+  check(reg_write(1, 0x003, 0x0) == 0, "pins: functional mode");
+  clb_model_mode_change_closed();
+  check(clb_model_pins_core_in() == 0xA5C3u, "pins: test mode off follows pad_in");
+
+  clb_model_pins_instruction(0x00);
+  clb_model_pins_trst();
+  check(clb_model_pins_core_in() == 0xA5C3u, "pins: trst selects idcode");
+  clb_model_pins_instruction(0x00);
+  check(clb_model_pins_core_in() == 0 && clb_model_pins_core_in_known() == 0xFFFFu,
+        "pins: trst clears the update stages");
+}
+
 static void test_runtime(void) {
   clock_t begin = clock();
   double seconds;
@@ -797,6 +861,7 @@ int main(void) {
   test_mask_code();
   test_short_load();
   test_stopped_domain();
+  test_pin_states();
   test_encoder(512, 8, 0, 120);
   test_encoder(512, 8, 0x77770021u, 40);
   test_encoder(512, 8, 0x77770031u, 12);

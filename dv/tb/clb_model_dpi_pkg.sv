@@ -53,6 +53,22 @@ package clb_model_dpi_pkg;
     input int stopped
   );
 
+  // boundary-scan pin state, bit DR_WINDOW - 1 of a scan is the last bit shifted in
+  localparam int DR_WINDOW = 256;
+
+  import "DPI-C" function void clb_model_pins_trst();
+  import "DPI-C" function void clb_model_pins_instruction(input int opcode);
+  import "DPI-C" function void clb_model_pins_update_dr(
+    input bit [DR_WINDOW-1:0] bits,
+    input int count
+  );
+  import "DPI-C" function void clb_model_pins_pad_in(
+    input int unsigned value,
+    input int unsigned known
+  );
+  import "DPI-C" function int unsigned clb_model_pins_core_in();
+  import "DPI-C" function int unsigned clb_model_pins_core_in_known();
+
   // compressed scan
   // Plain arrays, because Verilator takes no open array in an import. Words and care bits
   // beyond the counts are ignored.

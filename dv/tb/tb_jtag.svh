@@ -44,6 +44,8 @@
   logic [IR_WIDTH-1:0] tap_ir = IR_IDCODE;
   logic [IR_WIDTH-1:0] tap_ir_shift = IR_CAPTURE_VALUE;
   int tap_updates_dr = 0;
+  bit [DR_WINDOW-1:0] tap_dr_shift = '0;
+  int tap_dr_count = 0;
   time last_tck_rise = -1;
   time last_tck_fall = -1;
   int tap_idle_cycles = 4;
@@ -64,10 +66,15 @@
     tck = 1'b1;
     if (trst_n) begin
       if (tap_state == TAP_SHIFT_IR) tap_ir_shift = {tdi_value, tap_ir_shift[IR_WIDTH-1:1]};
+      if (tap_state == TAP_SHIFT_DR) begin
+        tap_dr_shift = {tdi_value, tap_dr_shift[DR_WINDOW-1:1]};
+        tap_dr_count++;
+      end
       tap_state = TAP_NEXT[tap_state][tms_value];
       case (tap_state)
         TAP_RESET: tap_ir = IR_IDCODE;
         TAP_CAPTURE_IR: tap_ir_shift = IR_CAPTURE_VALUE;
+        TAP_CAPTURE_DR: tap_dr_count = 0;
         TAP_UPDATE_IR: tap_ir = tap_ir_shift;
         TAP_UPDATE_DR: tap_updates_dr++;
         default: ;
@@ -76,6 +83,15 @@
     #(tck_half);
     last_tck_fall = $time;
     tck = 1'b0;
+
+    // the pins change on this falling edge
+    if (trst_n) begin
+      case (tap_state)
+        TAP_RESET, TAP_UPDATE_IR: clb_model_pins_instruction(int'(tap_ir));
+        TAP_UPDATE_DR: clb_model_pins_update_dr(tap_dr_shift, tap_dr_count);
+        default: ;
+      endcase
+    end
   endtask
 
   task automatic tap_move(bit tms_value);
@@ -230,6 +246,7 @@
   always @(negedge trst_n) begin
     tap_state = TAP_RESET;
     tap_ir = IR_IDCODE;
+    clb_model_pins_trst();
   end
 
   // shortest tms sequence between two states of the table
