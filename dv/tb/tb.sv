@@ -240,8 +240,10 @@ module tb;
   // digital pins and lanes
   bit pad_toggle = 1'b0;
   logic [NUM_IO-1:0] pad_noise = '0;
+  bit pad_held = 1'b0;
+  logic [NUM_IO-1:0] pad_level = '0;
 
-  assign pad_in = pad_toggle ? pad_noise : pad_out;
+  assign pad_in = pad_held ? pad_level : pad_toggle ? pad_noise : pad_out;
   assign lane_rx_test_p = '0;
   assign lane_rx_test_n = '0;
 

@@ -7,6 +7,7 @@
   `TB_TEST(cs_stop)
   `TB_TEST(cs_alone)
   `TB_TEST(cs_engine_reset)
+  `TB_TEST(cs_live_pins)
 
   localparam int CS_CODE_WIDTH = 2 + $clog2(NUM_CHAINS);
   localparam int CS_CODE_CYCLES = (CS_CODE_WIDTH + NUM_CHANNELS - 1) / NUM_CHANNELS;
@@ -41,6 +42,11 @@
   // last capture pulse from a func_clk, for timing the early rises
   int cs_last_capture = 0;
   bit cs_overrun_expected = 1'b0;
+
+  // pad values for the next capture, taken in the first shift cycle of a load
+  bit cs_pads_pending = 1'b0;
+  logic [NUM_IO-1:0] cs_pads_next = '0;
+  int cs_shift_phases = 0;
 
   // model arguments
   int cs_word_buffer[CS_MAX_WORDS];
@@ -153,6 +159,11 @@
     for (int k = 0; k < high; k++) begin
       scan_en = 1'b1;
       scan_in = words[k];
+      if (k == cs_init + 1) begin
+        if (cs_pads_pending) pad_level = cs_pads_next;
+        cs_pads_pending = 1'b0;
+        cs_shift_phases++;
+      end
       @(negedge bist_clk);
     end
     cs_fall = cs_cycle;
@@ -207,8 +218,8 @@
 
   // run control
   task automatic cs_setup();
-    // CLAMP holds core_in at the input cells' update stage, which is 0 after trst_n, because
-    // the capture function takes core_in and the compressed-scan model assumes it is 0
+    // CLAMP holds core_in at the input cells' update stage, 0 after trst_n, so these tests need
+    // no pad values
     tap_set_ir(IR_CLAMP);
     scan_out_record = 1'b1;
     cs_checking = 1'b1;
@@ -691,4 +702,144 @@
     join
     run_armed = 1'b0;
     cs_report("engine reset");
+  endtask
+
+  // live pins
+  // The specification gives pad_in no timing of its own. Without an isolating instruction
+  // core_in follows it through a multiplexer, and under one it changes only at the falling edge
+  // of tck in Update-IR or Update-DR. The test therefore changes the pads and lets an Update-DR
+  // fall only in shift cycles, where the core does not take core_in, and holds both through the
+  // capture window that follows. Every capture pulse compares core_in with the model.
+  localparam int BOUNDARY_LENGTH = 3 * NUM_IO + 3 * NUM_LANES;
+  localparam int unsigned PAD_MASK = 32'((64'd1 << NUM_IO) - 1);
+
+  bit cs_pins_check = 1'b0;
+  int cs_pins_checked = 0;
+  int cs_pins_nonzero = 0;
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_cs_pins
+    always @(posedge dom_clk[d]) begin
+      if (cs_pins_check && $time != last_bist_rise) cs_check_core_in(d);
+    end
+  end
+
+  function automatic void cs_check_core_in(int domain);
+    logic [NUM_IO-1:0] expected = NUM_IO'(clb_model_pins_core_in());
+    logic [NUM_IO-1:0] known = NUM_IO'(clb_model_pins_core_in_known());
+    cs_pins_checked++;
+    if ((expected & known) != '0) cs_pins_nonzero++;
+    if ((core_in & known) !== (expected & known) && cs_pins_checked < 1000)
+      fail($sformatf("capture pulse of dom_clk[%0d] in cycle %0d: core_in %h, model %h known %h",
+                     domain, cs_cycle, core_in, expected, known));
+  endfunction
+
+  function automatic logic [BOUNDARY_LENGTH-1:0] cs_random_cells();
+    logic [BOUNDARY_LENGTH-1:0] cells;
+    for (int b = 0; b < BOUNDARY_LENGTH; b += 32) cells = {32'($urandom), cells[BOUNDARY_LENGTH-1:32]};
+    return cells;
+  endfunction
+
+  // a scan of the whole boundary register from Run-Test/Idle, left in Pause-DR
+  task automatic cs_boundary_shift(logic [BOUNDARY_LENGTH-1:0] cells);
+    logic unused;
+    tap_walk(TAP_SHIFT_DR, 1'b0);
+    for (int j = 0; j < BOUNDARY_LENGTH; j++)
+      tap_step(j == BOUNDARY_LENGTH - 1, cells[j], unused);
+    tap_move(1'b0);
+  endtask
+
+  task automatic cs_boundary_update();
+    tap_move(1'b1);
+    tap_move(1'b1);
+    tap_move(1'b0);
+  endtask
+
+  // Update-DR from Pause-DR in the shift phase of the load that runs alongside
+  task automatic cs_boundary_update_in_shift();
+    int phases = cs_shift_phases;
+    wait (cs_shift_phases != phases);
+    tap_move(1'b1);
+    tap_move(1'b1);
+    check(tap_state == TAP_UPDATE_DR, "boundary update not in Update-DR");
+    check(scan_en === 1'b1 && cut_scan_en === 1'b1,
+          $sformatf("Update-DR in cycle %0d, outside the shift phase", cs_cycle));
+    tap_move(1'b0);
+  endtask
+
+  task automatic test_cs_live_pins();
+    lbist_cfg_t cfg = cs_cfg_from_plusargs();
+    int patterns = plusarg_int("patterns", 6);
+    int init = plusarg_int("init", CS_CODE_CYCLES);
+    string name = "idcode";
+    logic [IR_WIDTH-1:0] instruction;
+    bit boundary;
+    void'($value$plusargs("instruction=%s", name));
+    cfg.length = plusarg_int("length", 40);
+    case (name)
+      "idcode": instruction = IR_IDCODE;
+      "bypass": instruction = IR_BYPASS;
+      "sample": instruction = IR_SAMPLE;
+      "preload": instruction = IR_PRELOAD;
+      "extest": instruction = IR_EXTEST;
+      "extest_pulse": instruction = IR_EXTEST_PULSE;
+      "extest_train": instruction = IR_EXTEST_TRAIN;
+      "clamp": instruction = IR_CLAMP;
+      "highz": instruction = IR_HIGHZ;
+      default: begin
+        fail($sformatf("unknown +instruction=%s", name));
+        return;
+      end
+    endcase
+    boundary = instruction inside {IR_EXTEST, IR_SAMPLE, IR_PRELOAD, IR_EXTEST_PULSE,
+                                   IR_EXTEST_TRAIN};
+    scan_out_record = 1'b1;
+    cs_checking = 1'b1;
+    cs_gap = plusarg_int("gap", 0);
+
+    // random pads, and random update stages under every instruction
+    pad_level = NUM_IO'($urandom);
+    pad_held = 1'b1;
+    clb_model_pins_pad_in(32'(pad_level), PAD_MASK);
+    tap_set_ir(IR_PRELOAD);
+    cs_boundary_shift(cs_random_cells());
+    cs_boundary_update();
+    if (instruction == IR_IDCODE) tap_reset_by_tms();
+    else tap_set_ir(instruction);
+
+    enter_test_mode(MASTER_APB, 1'b1);
+    cs_configure(cfg, init);
+    cs_pins_check = 1'b1;
+    cs_start();
+    for (int p = 0; p < patterns; p++) begin
+      int high = cs_init + cfg.length;
+      mask_op_e op = p % 3 == 2 ? MASK_OP_OBSERVE_ONE : MASK_OP_NONE;
+      channel_words_t words = cs_with_code(cs_random_words(high), op,
+                                           $urandom_range(0, NUM_CHAINS - 1));
+
+      // the model takes this load's pin state once the last capture has ended
+      cs_to_cycle(cs_ready);
+      cs_pads_next = NUM_IO'($urandom);
+      cs_pads_pending = 1'b1;
+      clb_model_pins_pad_in(32'(cs_pads_next), PAD_MASK);
+      if (boundary) begin
+        cs_boundary_shift(cs_random_cells());
+        clb_model_pins_update_dr(tap_dr_shift, tap_dr_count);
+        fork
+          cs_load(words, high, 0);
+          cs_boundary_update_in_shift();
+        join
+      end else begin
+        cs_load(words, high, 0);
+      end
+      check(!cs_pads_pending, $sformatf("load %0d had no shift phase for the pads", p));
+      cs_check_plain_load($sformatf("load %0d", p));
+    end
+    cs_finish({"live pins under ", name});
+    cs_pins_check = 1'b0;
+    $display("%s: %0d capture pulses checked core_in, %0d with a pin at 1", name,
+             cs_pins_checked, cs_pins_nonzero);
+    check(cs_pins_checked > 0, "no capture pulse checked core_in");
+    check(cs_pins_nonzero > 0, "core_in was 0 at every capture pulse");
+    cs_report({"live pins under ", name});
+    pad_held = 1'b0;
   endtask
