@@ -118,6 +118,3 @@ Weaknesses
        reset. Clearing it once request and acknowledge are low, and then
        running the flush, keeps a second short pulse from being lost, which
        could otherwise stop that master for good.
-   * - Compressed-scan capture with live pins is not tested.
-     - The tests load CLAMP so that ``core_in`` stays 0, which the model
-       assumes.
