@@ -728,14 +728,15 @@
     logic [NUM_IO-1:0] known = NUM_IO'(clb_model_pins_core_in_known());
     cs_pins_checked++;
     if ((expected & known) != '0) cs_pins_nonzero++;
-    if ((core_in & known) !== (expected & known) && cs_pins_checked < 1000)
+    if ((core_in & known) !== (expected & known))
       fail($sformatf("capture pulse of dom_clk[%0d] in cycle %0d: core_in %h, model %h known %h",
                      domain, cs_cycle, core_in, expected, known));
   endfunction
 
   function automatic logic [BOUNDARY_LENGTH-1:0] cs_random_cells();
     logic [BOUNDARY_LENGTH-1:0] cells;
-    for (int b = 0; b < BOUNDARY_LENGTH; b += 32) cells = {32'($urandom), cells[BOUNDARY_LENGTH-1:32]};
+    for (int b = 0; b < BOUNDARY_LENGTH; b += 32)
+      cells = {32'($urandom), cells[BOUNDARY_LENGTH-1:32]};
     return cells;
   endfunction
 
