@@ -9,10 +9,16 @@ import sys
 import time
 
 TABLE = "dv/mutants.tsv"
+HAND_TABLE = "dv/mutants_hand.tsv"
 TABLE_NOTE = (
     "# Deliberate test bugs: each row is a one-line fault that is applied only to a copy of"
     " rtl/ for mutation testing, never to the design itself."
 )
+HAND_NOTE = (
+    "# Deliberate test bugs chosen by hand: each row is a one-line fault that is applied only to"
+    " a copy of rtl/ to show that the tests catch it, never to the design itself."
+)
+NOTES = {TABLE: TABLE_NOTE, HAND_TABLE: HAND_NOTE}
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "state"]
 
 # wrappers, packages and build tops hold no unit logic
@@ -231,21 +237,27 @@ def candidates(path):
     return found
 
 
-def read_table():
+def read_table(table=TABLE):
     rows = []
-    if not os.path.exists(TABLE):
+    if not os.path.exists(table):
         return rows
-    with open(TABLE) as handle:
+    with open(table) as handle:
         for line in handle:
             if line.startswith("#") or line.startswith("id\t") or not line.strip():
                 continue
-            rows.append(dict(zip(COLUMNS, line.rstrip("\n").split("\t"))))
+            row = dict(zip(COLUMNS, line.rstrip("\n").split("\t")))
+            row["table"] = table
+            rows.append(row)
     return rows
 
 
-def write_table(rows):
-    with open(TABLE, "w") as handle:
-        handle.write(TABLE_NOTE + "\n")
+def read_tables():
+    return read_table(TABLE) + read_table(HAND_TABLE)
+
+
+def write_table(rows, table=TABLE):
+    with open(table, "w") as handle:
+        handle.write(NOTES[table] + "\n")
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
@@ -399,7 +411,10 @@ def run_one(name, row, test, tests, args):
 
 def run(args):
     tests = Tests(args)
-    rows = [row for row in read_table() if not args.only or row["id"] in args.only]
+    rows = [row for row in read_tables() if not args.only or row["id"] in args.only]
+    if args.only and len(rows) != len(set(args.only)):
+        print("FAIL  no row for %s" % " ".join(sorted(set(args.only) - {r["id"] for r in rows})))
+        return 1
     for row in rows:
         if args.test:
             row["test"] = args.test
@@ -431,8 +446,8 @@ def run(args):
     for test in failed_baselines:
         print("FAIL  baseline %s %s" % (test, baseline[test]))
 
-    counts = {}
-    open_survivors = waived = 0
+    counts = {TABLE: {}, HAND_TABLE: {}}
+    open_survivors = waived = hand_open = 0
     for row in rows:
         outcome = results[row["id"]].result()[0] if row["id"] in results else "baseline failed"
         seconds = results[row["id"]].result()[1] if row["id"] in results else 0.0
@@ -440,38 +455,58 @@ def run(args):
         proof = row["state"].split()[0].rstrip(":") if row["state"] else ""
         if proof == "equivalent" and not os.path.exists("dv/equivalence/%s.eqy" % row["id"]):
             proof = "unproved"
-        if state != "killed" and proof in ("equivalent", "waived"):
+        hand = row["table"] == HAND_TABLE
+        if state != "killed" and proof in ("equivalent", "waived") and not hand:
             label = proof
             waived += proof == "waived"
         else:
             label = state
-            open_survivors += state in ("survived", "timeout", "baseline failed")
-        counts[label] = counts.get(label, 0) + 1
+            if hand:
+                hand_open += state != "killed"
+            else:
+                open_survivors += state in ("survived", "timeout", "baseline failed")
+        counts[row["table"]][label] = counts[row["table"]].get(label, 0) + 1
         print(
             "%-10s %s %-16s %-28s %5.1f s  %s"
             % (label.upper(), row["id"], row["unit"], row["test"], seconds, row["new"])
         )
-        if args.update and proof not in ("equivalent", "waived"):
+        if args.update and (hand or proof not in ("equivalent", "waived")):
             row["state"] = state
         if args.update and state != "line gone":
             row["line"] = locate(row, ".")[1]
 
+    # hand-chosen rows stay in their table whatever their outcome
     if args.update:
         updated = {row["id"]: row for row in rows}
-        kept = [updated.get(row["id"], row) for row in read_table()]
-        kept = [row for row in kept if row["state"] not in ("no build", "line gone")]
-        write_table(kept)
+        for table in (TABLE, HAND_TABLE):
+            kept = [updated.get(row["id"], row) for row in read_table(table)]
+            if table == TABLE:
+                kept = [row for row in kept if row["state"] not in ("no build", "line gone")]
+            write_table(kept, table)
 
-    summary = ", ".join("%d %s" % (count, label) for label, count in sorted(counts.items()))
-    print("mutants: %d run, %s" % (len(rows), summary))
+    for table, title in ((TABLE, "mutants"), (HAND_TABLE, "hand-chosen")):
+        run_count = sum(counts[table].values())
+        if run_count:
+            summary = ", ".join(
+                "%d %s" % (count, label) for label, count in sorted(counts[table].items())
+            )
+            print("%s: %d run, %s" % (title, run_count, summary))
+    failed = False
     if failed_baselines or open_survivors > 2 or waived > 2:
         print("mutants: FAILED, %d survivors without proof or waiver" % open_survivors)
-        return 1
-    return 0
+        failed = True
+    if hand_open:
+        print("hand-chosen: FAILED, %d not killed" % hand_open)
+        failed = True
+    return 1 if failed else 0
 
 
 def apply(args):
-    row = {row["id"]: row for row in read_table()}[args.id]
+    rows = {row["id"]: row for row in read_tables()}
+    if args.id not in rows:
+        print("FAIL  no row %s" % args.id)
+        return 1
+    row = rows[args.id]
     if os.path.exists(args.directory):
         shutil.rmtree(args.directory)
     shutil.copytree("rtl", os.path.join(args.directory, "rtl"))
@@ -499,11 +534,13 @@ def main():
     run_parser.add_argument("--sim-compile", required=True)
     run_parser.add_argument("--sim-run", required=True)
     run_parser.add_argument("--random-state", default="")
-    run_parser.add_argument("--only", nargs="*")
+    run_parser.add_argument("--only", nargs="*", help="run only these rows of either table")
     run_parser.add_argument("--test", help="run the chosen rows against this test instead")
     run_parser.add_argument("--update", action="store_true")
 
-    apply_parser = commands.add_parser("apply", help="write a copy of rtl/ with one mutant")
+    apply_parser = commands.add_parser(
+        "apply", help="write a copy of rtl/ with one mutant of either table"
+    )
     apply_parser.add_argument("id")
     apply_parser.add_argument("directory")
 
