@@ -373,6 +373,16 @@ module tb;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     trace = $test$plusargs("trace");
+    // $assertoff acts on the whole model in Verilator, whatever its scope, which would also
+    // turn off the testbench's own assertions.
+    if ($test$plusargs("design_assertions_off")) begin
+`ifdef VERILATOR
+      fail("+design_assertions_off needs a simulator that limits $assertoff to its scope");
+`else
+      $assertoff(0, u_dut);
+      $display("assertions of the design turned off");
+`endif
+    end
     clb_model_init(NUM_CHAINS, NUM_CHANNELS, NUM_DOMAINS, NUM_LANES, NUM_IO);
     reset_all();
     if (!(test_name inside {known_tests})) begin
