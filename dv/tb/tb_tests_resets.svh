@@ -96,6 +96,37 @@
     check(tap_state == TAP_RESET, "tap table not in Test-Logic-Reset after the cut");
   endtask
 
+  // register file against the model
+  // Writes whose outcome the test has seen are passed to the model, so every mapped register is
+  // compared, except the bits the model leaves unknown after a stopped run.
+  task automatic cut_model_write(int master, int word_addr, logic [31:0] wdata, string label);
+    int unsigned unused;
+    check(clb_model_access(master, 1, word_addr, wdata, 15, unused) == 0,
+          $sformatf("%s: model refused the write of %08h to %03h", label, wdata, word_addr * 4));
+  endtask
+
+  task automatic cut_write_ok(int word_addr, logic [31:0] wdata, string label);
+    review_write_ok(word_addr, wdata, label);
+    cut_model_write(MASTER_APB, word_addr, wdata, label);
+  endtask
+
+  task automatic cut_registers_match(string label);
+    logic [31:0] rdata;
+    logic [31:0] known;
+    int unsigned expected;
+    bit error;
+    int cycles;
+    for (int a = 0; a < ADDR_MASK_BASE + MASK_WORDS; a++) begin
+      if (!is_mapped(a)) continue;
+      review_apb_raw(1'b0, a, 32'd0, rdata, error, cycles);
+      void'(clb_model_access(MASTER_APB, 0, a, 32'd0, 0, expected));
+      known = clb_model_reg_known_mask(a);
+      check(!error && ((rdata ^ expected) & known) == '0,
+            $sformatf("%s: %03h reads %08h error %0d, model %08h (known bits %08h)", label, a * 4,
+                      rdata, error, expected, known));
+    end
+  endtask
+
   // DR-11: a write that flips every bit of SEED_LO, cut by its master's reset in the
   // synchronizer window, then at once a write of SEED_HI or a START from the same master
   task automatic test_reset_write_cut();
@@ -115,12 +146,20 @@
     end
 
     // test mode and a run that only shifts, for the START that follows some cuts
-    review_write_ok(ADDR_CTRL, 32'd1 << CTRL_TEST_MODE_BIT, "setup");
+    cut_write_ok(ADDR_CTRL, 32'd1 << CTRL_TEST_MODE_BIT, "setup");
     wait_status(STATUS_TEST_ACTIVE_BIT, 1'b1, 100, seen);
     check(seen, "TEST_ACTIVE not set");
-    review_write_ok(ADDR_CHAIN_CFG, 32'd16 | (32'd2 << CHAIN_CFG_SE_SETTLE_LSB), "setup");
-    review_write_ok(ADDR_PATTERN_COUNT, 32'd1000, "setup");
-    review_write_ok(ADDR_CAPTURE_CFG, 32'd8, "setup");
+    clb_model_mode_change_closed();
+    clb_model_set_test_active(1);
+    cut_write_ok(ADDR_CHAIN_CFG, 32'd16 | (32'd2 << CHAIN_CFG_SE_SETTLE_LSB), "setup");
+    cut_write_ok(ADDR_PATTERN_COUNT, 32'd1000, "setup");
+    cut_write_ok(ADDR_CAPTURE_CFG, 32'd8, "setup");
+
+    // registers that no access of the sweep addresses
+    cut_write_ok(ADDR_EXPECT_LO, $urandom, "setup");
+    cut_write_ok(ADDR_EXPECT_HI, $urandom, "setup");
+    for (int w = 0; w < MASK_WORDS; w++) cut_write_ok(ADDR_MASK_BASE + w, $urandom, "setup");
+    cut_registers_match("setup");
 
     // span of the sweep
     if (source == "presetn") begin
@@ -158,8 +197,8 @@
       bit idle;
       bit completed = 1'b0;
       if (!sweep_selected(p)) continue;
-      review_write_ok(ADDR_SEED_LO, value_old, label);
-      review_write_ok(ADDR_SEED_HI, ~value_other, label);
+      cut_write_ok(ADDR_SEED_LO, value_old, label);
+      cut_write_ok(ADDR_SEED_HI, ~value_other, label);
 
       // cut, then at once the next access from the same master, which is a write of SEED_HI or a
       // START, so that a second execution or a stale payload shows
@@ -206,10 +245,16 @@
                       follow_start ? "START" : "write"));
       review_apb_raw(1'b0, ADDR_SEED_HI, 32'd0, seen_high, error, cycles);
       check(!error, $sformatf("%s: apb read of SEED_HI ended with PSLVERR", label));
+      if (seen_low === value_new)
+        cut_model_write(source == "presetn" ? MASTER_APB : MASTER_TAP, ADDR_SEED_LO, value_new,
+                        label);
+      cut_model_write(source == "presetn" ? MASTER_APB : MASTER_TAP, int'(next_word[41:32]),
+                      next_word[31:0], label);
       if (follow_start) begin
-        review_write_ok(ADDR_COMMAND, 32'd1 << COMMAND_STOP_BIT, label);
+        cut_write_ok(ADDR_COMMAND, 32'd1 << COMMAND_STOP_BIT, label);
         wait_status(STATUS_BUSY_BIT, 1'b0, 20, idle);
         check(idle, $sformatf("%s: BUSY still set after STOP", label));
+        clb_model_run_idle();
       end
 
       // whole old or new value, and no payload of another access
@@ -223,13 +268,15 @@
             $sformatf("%s: SEED_HI reads %08h after the %s", label, seen_high,
                       follow_start ? "START" : "write"));
       counts[seen_low === value_new]++;
+      cut_registers_match(label);
 
       // nothing applied twice or late
-      review_write_ok(ADDR_SEED_LO, value_later, label);
+      cut_write_ok(ADDR_SEED_LO, value_later, label);
       wait_pclk_cycles(40 + 6 * bist_half / pclk_half);
       review_expect_value(ADDR_SEED_LO, value_later, {label, ", later"});
       review_expect_value(ADDR_SEED_HI, follow_start ? ~value_other : value_other,
                           {label, ", later"});
+      cut_registers_match({label, ", later"});
     end
     $display("write cut by %s, bist_clk half %0d ps: new value %0d, old value %0d", source,
              bist_half, counts[1], counts[0]);
