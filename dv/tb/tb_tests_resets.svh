@@ -473,9 +473,15 @@
     tap_scan(1'b0, REG_ACCESS_DR_WIDTH, 64'(ADDR_ID) << DATA_WIDTH, data_out);
     tap_idle(tap_access_idle());
     status = data_out[33:32];
-    if (status == ACCESS_OK) review_expect_value(ADDR_SEED_LO, value, {"first tap write after ",
-                                                                      source});
-    else tap_idle(first_access_bound_tap("bist"));
+    check(status != ACCESS_ERROR,
+          $sformatf("first tap write after %s: status ERROR after %0d tck in Run-Test/Idle",
+                    source, idle));
+
+    // A write still pending at the next scan must complete with its own payload, whatever the
+    // next scan shifted meanwhile.
+    if (status != ACCESS_OK) tap_idle(first_access_bound_tap("bist"));
+    review_expect_value(ADDR_SEED_LO, value, $sformatf("first tap write after %s, %0d tck idle",
+                                                       source, idle));
   endtask
 
   // bounds of the first access after each reset, from the specification, for pclk at 250 MHz
@@ -549,6 +555,67 @@
     review_expect_value(ADDR_SEED_HI, ~value, "held flush, next scan");
   endtask
 
+  // TAP write whose engine reset comes after the take and before the next rising edge of tck,
+  // with bist_clk held so that the engine cannot serve it first. It is either issued again
+  // after the flush or ends with ERROR. The next scan is shifted whole and waits in Pause-DR
+  // until the flush has closed, so an access issued again must still carry its own payload.
+  task automatic first_access_tap_retried(output bit executed);
+    logic [31:0] value = $urandom | 32'h0001_0000;
+    logic [63:0] data_in = {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_SEED_LO), value};
+    logic [63:0] next_in = {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_SEED_HI), ~value};
+    logic [63:0] data_out;
+    logic [31:0] rdata;
+    logic bit_out;
+    bit error;
+    int cycles;
+    review_write_ok(ADDR_SEED_LO, ~value, "retried");
+    review_write_ok(ADDR_SEED_HI, value, "retried");
+    @(negedge bist_clk);
+    bist_clock_run = 1'b0;
+    tap_set_ir(IR_REG_ACCESS);
+    tap_walk(TAP_SHIFT_DR, 1'b0);
+    for (int i = 0; i < REG_ACCESS_DR_WIDTH; i++)
+      tap_step(i == REG_ACCESS_DR_WIDTH - 1, data_in[i], bit_out);
+    tap_move(1'b1);
+
+    // take, then the pulse within the low phase of tck that follows
+    tap_move(1'b1);
+    check(tap_state == TAP_SELECT_DR, "tap table not in Select-DR-Scan after the take");
+    #(tck_half / 10);
+    bist_rst_n = 1'b0;
+    #(tck_half / 5);
+    bist_rst_n = 1'b1;
+    clb_model_engine_reset();
+
+    // the next scan, parked in Pause-DR while bist_clk runs again
+    tap_walk(TAP_SHIFT_DR, 1'b0);
+    for (int i = 0; i < REG_ACCESS_DR_WIDTH; i++)
+      tap_step(i == REG_ACCESS_DR_WIDTH - 1, next_in[i], bit_out);
+    tap_move(1'b0);
+    bist_clock_run = 1'b1;
+    repeat (first_access_bound_tap("bist") + 4) tap_move(1'b0);
+    check(tap_state == TAP_PAUSE_DR, "tap table not in Pause-DR");
+
+    // SEED_LO whole with its own payload or at its reset value, SEED_HI not yet written
+    review_apb_raw(1'b0, ADDR_SEED_LO, 32'd0, rdata, error, cycles);
+    check(!error && (rdata === value || rdata === 32'd0),
+          $sformatf("tap write retried after bist_rst_n: SEED_LO %08h error %0d, expected %08h or 0",
+                    rdata, error, value));
+    executed = rdata === value;
+    if (executed) cut_model_write(MASTER_TAP, ADDR_SEED_LO, value, "retried");
+    cut_registers_match("tap write retried after bist_rst_n, next scan in Pause-DR");
+
+    // the parked scan then writes SEED_HI
+    tap_walk(TAP_UPDATE_DR, 1'b0);
+    tap_idle(tap_access_idle());
+    tap_scan(1'b0, REG_ACCESS_DR_WIDTH, 64'(ADDR_ID) << DATA_WIDTH, data_out);
+    tap_idle(tap_access_idle());
+    check(data_out[33:32] == ACCESS_OK,
+          $sformatf("scan parked over the retried write: status %0d", data_out[33:32]));
+    cut_model_write(MASTER_TAP, ADDR_SEED_HI, ~value, "retried");
+    cut_registers_match("tap write retried after bist_rst_n, after the parked scan");
+  endtask
+
   task automatic test_reset_first_access();
     string source = reset_source();
     int trials = plusarg_int("trials", 8);
@@ -577,6 +644,16 @@
       $display("first tap write after %s, bist_clk half %0d ps: OK from %0d tck, bound %0d",
                source, bist_half, least, bound);
       if (source != "bist") for (int t = 0; t < 2; t++) first_access_tap_held(source);
+      if (source == "bist") begin
+        int executed = 0;
+        for (int t = 0; t < 4; t++) begin
+          bit applied;
+          first_access_tap_retried(applied);
+          executed += applied;
+        end
+        $display("tap write with bist_rst_n after the take: %0d of 4 executed after the reset",
+                 executed);
+      end
     end
   endtask
 
