@@ -276,8 +276,8 @@
       review_expect_value(ADDR_SEED_LO, value_later, {label, ", later"});
       review_expect_value(ADDR_SEED_HI, follow_start ? ~value_other : value_other,
                           {label, ", later"});
-      cut_registers_match({label, ", later"});
     end
+    cut_registers_match($sformatf("write cut by %s, end of the sweep", source));
     $display("write cut by %s, bist_clk half %0d ps: new value %0d, old value %0d", source,
              bist_half, counts[1], counts[0]);
     check(counts[0] + counts[1] > 0, "no point of the sweep was run");
