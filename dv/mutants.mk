@@ -11,10 +11,14 @@ MUTANTS_ARGS = --out $(MUTANTS_DIR) --jobs $(NPROC) --timeout $(MUTANTS_TIMEOUT)
 # rows whose equivalence is proved rather than waived, each with dv/equivalence/ID.eqy
 MUTANTS_PROOFS := m08
 
-.PHONY: mutants mutants-proofs
+.PHONY: mutants mutants-hand mutants-proofs
 
+# the drawn rows and the hand-chosen ones, each against the test named in its row
 mutants: mutants-proofs
 	python3 scripts/mutants.py run $(MUTANTS_ARGS) $(MUTANTS_EXTRA)
+
+mutants-hand:
+	python3 scripts/mutants.py run --table hand $(MUTANTS_ARGS) $(MUTANTS_EXTRA)
 
 mutants-proofs:
 	@set -e; for id in $(MUTANTS_PROOFS); do \

@@ -411,7 +411,9 @@ def run_one(name, row, test, tests, args):
 
 def run(args):
     tests = Tests(args)
-    rows = [row for row in read_tables() if not args.only or row["id"] in args.only]
+    tables = {"drawn": [TABLE], "hand": [HAND_TABLE], "all": [TABLE, HAND_TABLE]}[args.table]
+    rows = [row for row in read_tables() if row["table"] in tables]
+    rows = [row for row in rows if not args.only or row["id"] in args.only]
     if args.only and len(rows) != len(set(args.only)):
         print("FAIL  no row for %s" % " ".join(sorted(set(args.only) - {r["id"] for r in rows})))
         return 1
@@ -534,6 +536,7 @@ def main():
     run_parser.add_argument("--sim-compile", required=True)
     run_parser.add_argument("--sim-run", required=True)
     run_parser.add_argument("--random-state", default="")
+    run_parser.add_argument("--table", choices=["drawn", "hand", "all"], default="all")
     run_parser.add_argument("--only", nargs="*", help="run only these rows of either table")
     run_parser.add_argument("--test", help="run the chosen rows against this test instead")
     run_parser.add_argument("--update", action="store_true")
