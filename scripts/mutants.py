@@ -378,6 +378,7 @@ class Tests:
             return self.args.sim_compile.format(**fields), command
         name, build, seed = test.split("/")
         _, file_list, top, plusargs = self.top_level[test]
+        plusargs = plusargs + self.args.plusarg
         fields = dict(build=build, top=top, test=name, seed=seed, plusargs=" ".join(plusargs))
         fields["filelist"] = file_list.format(**fields)
         fields["filedir"] = os.path.dirname(fields["filelist"])
@@ -540,6 +541,9 @@ def main():
     run_parser.add_argument("--only", nargs="*", help="run only these rows of either table")
     run_parser.add_argument("--test", help="run the chosen rows against this test instead")
     run_parser.add_argument("--update", action="store_true")
+    run_parser.add_argument(
+        "--plusarg", action="append", default=[], help="add to every top-level run, baseline too"
+    )
 
     apply_parser = commands.add_parser(
         "apply", help="write a copy of rtl/ with one mutant of either table"
