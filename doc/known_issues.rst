@@ -96,12 +96,17 @@ Weaknesses
        are shown by simulation only (the random-stimulus bench and the
        top-level reset tests). The proofs cover clock ratios up to 2 (3 for
        the clock controller).
-   * - The checks of ``reset_write_cut`` do not see APB holding flops cleared
-       by ``presetn``.
-     - A planted fault of that kind failed the runs only through the design's
-       own payload assertion. A TAP payload taken from the shift register
-       passed the test, and the check added for it in ``reset_first_access``
-       has not been run on that fault.
+   * - A payload cleared by a reset of its requester is seen only by a
+       testbench check inside the block.
+     - Such a payload would be a read of ID, which changes no register, and the
+       flushed requester discards its response, so nothing at the ports shows
+       it. The check is bound to ``clb_access_requester`` by its module and
+       port names.
+   * - A copy of the design runs with its own assertions off only in the
+       four-state simulator.
+     - Verilator applies ``$assertoff`` to the whole model whatever its scope,
+       which would also turn off the testbench's assertions, so there the
+       plusarg fails the run.
    * - ``reset_first_access`` does not approach the bound of the first TAP
        access after Test-Logic-Reset.
      - The host needs an IR scan of about 60 TCK cycles after Test-Logic-Reset
