@@ -96,6 +96,37 @@
     check(tap_state == TAP_RESET, "tap table not in Test-Logic-Reset after the cut");
   endtask
 
+  // register file against the model
+  // Writes whose outcome the test has seen are passed to the model, so every mapped register is
+  // compared, except the bits the model leaves unknown after a stopped run.
+  task automatic cut_model_write(int master, int word_addr, logic [31:0] wdata, string label);
+    int unsigned unused;
+    check(clb_model_access(master, 1, word_addr, wdata, 15, unused) == 0,
+          $sformatf("%s: model refused the write of %08h to %03h", label, wdata, word_addr * 4));
+  endtask
+
+  task automatic cut_write_ok(int word_addr, logic [31:0] wdata, string label);
+    write_word_ok(word_addr, wdata, label);
+    cut_model_write(MASTER_APB, word_addr, wdata, label);
+  endtask
+
+  task automatic cut_registers_match(string label);
+    logic [31:0] rdata;
+    logic [31:0] known;
+    int unsigned expected;
+    bit error;
+    int cycles;
+    for (int a = 0; a < ADDR_MASK_BASE + MASK_WORDS; a++) begin
+      if (!is_mapped(a)) continue;
+      apb_word(1'b0, a, 32'd0, rdata, error, cycles);
+      void'(clb_model_access(MASTER_APB, 0, a, 32'd0, 0, expected));
+      known = clb_model_reg_known_mask(a);
+      check(!error && ((rdata ^ expected) & known) == '0,
+            $sformatf("%s: %03h reads %08h error %0d, model %08h (known bits %08h)", label, a * 4,
+                      rdata, error, expected, known));
+    end
+  endtask
+
   // DR-11: a write that flips every bit of SEED_LO, cut by its master's reset in the
   // synchronizer window, then at once a write of SEED_HI or a START from the same master
   task automatic test_reset_write_cut();
@@ -115,12 +146,20 @@
     end
 
     // test mode and a run that only shifts, for the START that follows some cuts
-    write_word_ok(ADDR_CTRL, 32'd1 << CTRL_TEST_MODE_BIT, "setup");
+    cut_write_ok(ADDR_CTRL, 32'd1 << CTRL_TEST_MODE_BIT, "setup");
     wait_status(STATUS_TEST_ACTIVE_BIT, 1'b1, 100, seen);
     check(seen, "TEST_ACTIVE not set");
-    write_word_ok(ADDR_CHAIN_CFG, 32'd16 | (32'd2 << CHAIN_CFG_SE_SETTLE_LSB), "setup");
-    write_word_ok(ADDR_PATTERN_COUNT, 32'd1000, "setup");
-    write_word_ok(ADDR_CAPTURE_CFG, 32'd8, "setup");
+    clb_model_mode_change_closed();
+    clb_model_set_test_active(1);
+    cut_write_ok(ADDR_CHAIN_CFG, 32'd16 | (32'd2 << CHAIN_CFG_SE_SETTLE_LSB), "setup");
+    cut_write_ok(ADDR_PATTERN_COUNT, 32'd1000, "setup");
+    cut_write_ok(ADDR_CAPTURE_CFG, 32'd8, "setup");
+
+    // registers that no access of the sweep addresses
+    cut_write_ok(ADDR_EXPECT_LO, $urandom, "setup");
+    cut_write_ok(ADDR_EXPECT_HI, $urandom, "setup");
+    for (int w = 0; w < MASK_WORDS; w++) cut_write_ok(ADDR_MASK_BASE + w, $urandom, "setup");
+    cut_registers_match("setup");
 
     // span of the sweep
     if (source == "presetn") begin
@@ -158,8 +197,8 @@
       bit idle;
       bit completed = 1'b0;
       if (!sweep_selected(p)) continue;
-      write_word_ok(ADDR_SEED_LO, value_old, label);
-      write_word_ok(ADDR_SEED_HI, ~value_other, label);
+      cut_write_ok(ADDR_SEED_LO, value_old, label);
+      cut_write_ok(ADDR_SEED_HI, ~value_other, label);
 
       // cut, then at once the next access from the same master, which is a write of SEED_HI or a
       // START, so that a second execution or a stale payload shows
@@ -206,10 +245,16 @@
                       follow_start ? "START" : "write"));
       apb_word(1'b0, ADDR_SEED_HI, 32'd0, seen_high, error, cycles);
       check(!error, $sformatf("%s: apb read of SEED_HI ended with PSLVERR", label));
+      if (seen_low === value_new)
+        cut_model_write(source == "presetn" ? MASTER_APB : MASTER_TAP, ADDR_SEED_LO, value_new,
+                        label);
+      cut_model_write(source == "presetn" ? MASTER_APB : MASTER_TAP, int'(next_word[41:32]),
+                      next_word[31:0], label);
       if (follow_start) begin
-        write_word_ok(ADDR_COMMAND, 32'd1 << COMMAND_STOP_BIT, label);
+        cut_write_ok(ADDR_COMMAND, 32'd1 << COMMAND_STOP_BIT, label);
         wait_status(STATUS_BUSY_BIT, 1'b0, 20, idle);
         check(idle, $sformatf("%s: BUSY still set after STOP", label));
+        clb_model_run_idle();
       end
 
       // whole old or new value, and no payload of another access
@@ -223,14 +268,16 @@
             $sformatf("%s: SEED_HI reads %08h after the %s", label, seen_high,
                       follow_start ? "START" : "write"));
       counts[seen_low === value_new]++;
+      cut_registers_match(label);
 
       // nothing applied twice or late
-      write_word_ok(ADDR_SEED_LO, value_later, label);
+      cut_write_ok(ADDR_SEED_LO, value_later, label);
       wait_pclk_cycles(40 + 6 * bist_half / pclk_half);
       expect_word(ADDR_SEED_LO, value_later, {label, ", later"});
       expect_word(ADDR_SEED_HI, follow_start ? ~value_other : value_other,
                   {label, ", later"});
     end
+    cut_registers_match($sformatf("write cut by %s, end of the sweep", source));
     $display("write cut by %s, bist_clk half %0d ps: new value %0d, old value %0d", source,
              bist_half, counts[1], counts[0]);
     check(counts[0] + counts[1] > 0, "no point of the sweep was run");
@@ -426,8 +473,15 @@
     tap_scan(1'b0, REG_ACCESS_DR_WIDTH, 64'(ADDR_ID) << DATA_WIDTH, data_out);
     tap_idle(tap_access_idle());
     status = data_out[33:32];
-    if (status == ACCESS_OK) expect_word(ADDR_SEED_LO, value, {"first tap write after ", source});
-    else tap_idle(first_access_bound_tap("bist"));
+    check(status != ACCESS_ERROR,
+          $sformatf("first tap write after %s: status ERROR after %0d tck in Run-Test/Idle",
+                    source, idle));
+
+    // A write still pending at the next scan must complete with its own payload, whatever the
+    // next scan shifted meanwhile.
+    if (status != ACCESS_OK) tap_idle(first_access_bound_tap("bist"));
+    expect_word(ADDR_SEED_LO, value, $sformatf("first tap write after %s, %0d tck idle",
+                                                       source, idle));
   endtask
 
   // bounds of the first access after each reset, from the specification, for pclk at 250 MHz
@@ -501,6 +555,67 @@
     expect_word(ADDR_SEED_HI, ~value, "held flush, next scan");
   endtask
 
+  // TAP write whose engine reset comes after the take and before the next rising edge of tck,
+  // with bist_clk held so that the engine cannot serve it first. It is either issued again
+  // after the flush or ends with ERROR. The next scan is shifted whole and waits in Pause-DR
+  // until the flush has closed, so an access issued again must still carry its own payload.
+  task automatic first_access_tap_retried(output bit executed);
+    logic [31:0] value = $urandom | 32'h0001_0000;
+    logic [63:0] data_in = {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_SEED_LO), value};
+    logic [63:0] next_in = {21'd0, 1'b1, WORD_ADDR_WIDTH'(ADDR_SEED_HI), ~value};
+    logic [63:0] data_out;
+    logic [31:0] rdata;
+    logic bit_out;
+    bit error;
+    int cycles;
+    write_word_ok(ADDR_SEED_LO, ~value, "retried");
+    write_word_ok(ADDR_SEED_HI, value, "retried");
+    @(negedge bist_clk);
+    bist_clock_run = 1'b0;
+    tap_set_ir(IR_REG_ACCESS);
+    tap_walk(TAP_SHIFT_DR, 1'b0);
+    for (int i = 0; i < REG_ACCESS_DR_WIDTH; i++)
+      tap_step(i == REG_ACCESS_DR_WIDTH - 1, data_in[i], bit_out);
+    tap_move(1'b1);
+
+    // take, then the pulse within the low phase of tck that follows
+    tap_move(1'b1);
+    check(tap_state == TAP_SELECT_DR, "tap table not in Select-DR-Scan after the take");
+    #(tck_half / 10);
+    bist_rst_n = 1'b0;
+    #(tck_half / 5);
+    bist_rst_n = 1'b1;
+    clb_model_engine_reset();
+
+    // the next scan, parked in Pause-DR while bist_clk runs again
+    tap_walk(TAP_SHIFT_DR, 1'b0);
+    for (int i = 0; i < REG_ACCESS_DR_WIDTH; i++)
+      tap_step(i == REG_ACCESS_DR_WIDTH - 1, next_in[i], bit_out);
+    tap_move(1'b0);
+    bist_clock_run = 1'b1;
+    repeat (first_access_bound_tap("bist") + 4) tap_move(1'b0);
+    check(tap_state == TAP_PAUSE_DR, "tap table not in Pause-DR");
+
+    // SEED_LO whole with its own payload or at its reset value, SEED_HI not yet written
+    apb_word(1'b0, ADDR_SEED_LO, 32'd0, rdata, error, cycles);
+    check(!error && (rdata === value || rdata === 32'd0),
+          $sformatf("tap write retried after bist_rst_n: SEED_LO %08h error %0d, expected %08h or 0",
+                    rdata, error, value));
+    executed = rdata === value;
+    if (executed) cut_model_write(MASTER_TAP, ADDR_SEED_LO, value, "retried");
+    cut_registers_match("tap write retried after bist_rst_n, next scan in Pause-DR");
+
+    // the parked scan then writes SEED_HI
+    tap_walk(TAP_UPDATE_DR, 1'b0);
+    tap_idle(tap_access_idle());
+    tap_scan(1'b0, REG_ACCESS_DR_WIDTH, 64'(ADDR_ID) << DATA_WIDTH, data_out);
+    tap_idle(tap_access_idle());
+    check(data_out[33:32] == ACCESS_OK,
+          $sformatf("scan parked over the retried write: status %0d", data_out[33:32]));
+    cut_model_write(MASTER_TAP, ADDR_SEED_HI, ~value, "retried");
+    cut_registers_match("tap write retried after bist_rst_n, after the parked scan");
+  endtask
+
   task automatic test_reset_first_access();
     string source = reset_source();
     int trials = plusarg_int("trials", 8);
@@ -529,6 +644,16 @@
       $display("first tap write after %s, bist_clk half %0d ps: OK from %0d tck, bound %0d",
                source, bist_half, least, bound);
       if (source != "bist") for (int t = 0; t < 2; t++) first_access_tap_held(source);
+      if (source == "bist") begin
+        int executed = 0;
+        for (int t = 0; t < 4; t++) begin
+          bit applied;
+          first_access_tap_retried(applied);
+          executed += applied;
+        end
+        $display("tap write with bist_rst_n after the take: %0d of 4 executed after the reset",
+                 executed);
+      end
     end
   endtask
 
