@@ -917,15 +917,8 @@ engine-reset flag, and issues nothing before the flush has closed:
 #. The requester drops the flush request, and the responder drops the flush
    acknowledge.
 #. The flush has closed when the requester sees the flush acknowledge low. The
-   responder arms again once it sees the flush request low.
-
-A flush request cut short by a reset of its requester can reach the responder
-after the requester has closed its next flush and issued an access. The
-responder therefore takes no flush while it is armed and sees the access
-request high, which holds such a late flush until the served request has
-dropped, so an acknowledge once given is never withdrawn. A late flush that
-clears the armed state before the access request arrives leaves that request
-waiting, and it is served once the flush has closed.
+   responder arms again once it sees both the flush request and the access
+   request low.
 
 After an engine reset the responder's request synchronizer reads high and the
 responder stays unarmed until a flush has run, so no request issued before the

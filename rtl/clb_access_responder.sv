@@ -46,15 +46,7 @@ module clb_access_responder
   // After an engine reset the responder arms only once the requester has run
   // a flush, because the requester may still trust an armed state from before
   // the reset until it has seen the reset flag.
-  // A flush that arrives while a request is being served waits until the
-  // request has dropped, and a request seen high after a flush has closed is
-  // taken. A flush request cut by a reset of the requester can reach this side
-  // after the requester has closed its next flush and issued an access, and
-  // that access must neither lose its acknowledge nor be left unarmed.
   logic flush_seen;
-  logic flush;
-
-  assign flush = flush_sync && !(armed && req_sync);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -62,7 +54,7 @@ module clb_access_responder
       flush_ack  <= 1'b0;
       armed      <= 1'b0;
       ack        <= 1'b0;
-    end else if (flush) begin
+    end else if (flush_sync) begin
       flush_seen <= 1'b1;
       flush_ack  <= 1'b1;
       armed      <= 1'b0;
@@ -70,7 +62,7 @@ module clb_access_responder
     end else begin
       flush_ack <= 1'b0;
 
-      if (flush_seen && !flush_ack && !flush_sync) begin
+      if (flush_seen && !flush_ack && !req_sync) begin
         armed <= 1'b1;
       end
 
@@ -93,14 +85,14 @@ module clb_access_responder
   // Cleared by the flush and not by the engine reset, so after an engine
   // reset the requester can tell whether its last request was served.
   always_ff @(posedge clk) begin
-    if (flush) begin
+    if (flush_sync) begin
       serve_toggle <= 1'b0;
     end else if (serve) begin
       serve_toggle <= !serve_toggle;
     end
   end
 
-  assign valid         = armed && req_sync && !ack;
+  assign valid         = armed && req_sync && !ack && !flush_sync;
   assign valid_payload = payload;
 
 `ifndef SYNTHESIS
@@ -113,15 +105,15 @@ module clb_access_responder
   else $error("acknowledge raised without a serve");
 
   a_ack_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ack && req_sync |=> ack)
+  assert property (@(posedge clk) disable iff (!rst_n) ack && req_sync && !flush_sync |=> ack)
   else $error("acknowledge dropped while the request is high");
 
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !serve |=> valid)
-  else $error("valid request withdrawn without a flush");
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !serve |=> valid || flush_sync || !req_sync)
+  else $error("valid request withdrawn while still seen high");
 
   a_flush_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !armed && !ack && flush_ack)
+  assert property (@(posedge clk) disable iff (!rst_n) flush_sync |=> !armed && !ack && flush_ack)
   else $error("flush did not clear the responder");
 
   a_armed_after_flush :

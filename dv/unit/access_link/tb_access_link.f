@@ -1,0 +1,7 @@
+rtl/clb_pkg.sv
+rtl/clb_sync.sv
+rtl/clb_reset_sync.sv
+rtl/clb_access_requester.sv
+rtl/clb_access_responder.sv
+dv/formal/clb_formal_access.sv
+dv/unit/access_link/tb_access_link.sv
