@@ -911,14 +911,24 @@ engine-reset flag, and issues nothing before the flush has closed:
 
 #. The requester raises its flush request. A reset of the requester raises it
    asynchronously and holds it while the reset lasts.
-#. The responder synchronizes it, clears its acknowledge and armed state
-   synchronously, ignores the access request and answers with a flush
-   acknowledge.
-#. The requester drops the flush request, and the responder drops the flush
-   acknowledge.
-#. The flush has closed when the requester sees the flush acknowledge low. The
-   responder arms again once it sees both the flush request and the access
-   request low.
+#. The flush request sets a flush flag in the engine asynchronously, so even a
+   request cut short by a reset of the requester is never missed. The flag is
+   the flush acknowledge. While the responder sees the flag set through its
+   synchronizer, it clears its acknowledge and armed state and ignores the
+   access request.
+#. The requester drops the flush request once it sees the flag set. The
+   responder clears the flag after it has cleared its own state.
+#. The flush has closed when the requester sees the flag clear. Because the
+   request itself sets the flag, a clear flag seen after the request always
+   follows a flush that began after it.
+#. The responder arms again once it sees the flag clear and the access request
+   low. For three ``bist_clk`` cycles after it has cleared the flag it neither
+   arms nor clears the flag again, because its synchronizer can still show
+   the flag from before the clear.
+
+The requester synchronizes the flag and the armed state in one synchronizer,
+and the responder clears its armed state before it clears the flag, so a flush
+seen closed never comes with an armed state from before it.
 
 After an engine reset the responder's request synchronizer reads high and the
 responder stays unarmed until a flush has run, so no request issued before the

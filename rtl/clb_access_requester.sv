@@ -60,18 +60,18 @@ module clb_access_requester
       .q    (ack_sync)
   );
 
-  clb_sync u_armed_sync (
+  // One synchronizer for both, because the engine clears armed before it
+  // clears the flush acknowledge, and a flush seen closed must never come
+  // with an armed state from before it. The acknowledge resets to set, which
+  // a reset of this side makes true by raising the flush request.
+  clb_sync #(
+      .WIDTH      (2),
+      .RESET_VALUE(2'b10)
+  ) u_flush_ack_sync (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (engine_armed),
-      .q    (armed_sync)
-  );
-
-  clb_sync u_flush_ack_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (engine_flush_ack),
-      .q    (flush_ack_sync)
+      .d    ({engine_flush_ack, engine_armed}),
+      .q    ({flush_ack_sync, armed_sync})
   );
 
   clb_sync u_toggle_sync (

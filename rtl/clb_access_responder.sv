@@ -35,10 +35,47 @@ module clb_access_responder
       .q    (req_sync)
   );
 
+  // flush flag
+  // Set asynchronously by the flush request, so a request cut short by a
+  // reset of the requester is never missed, and cleared here once a flush has
+  // cleared the responder. The requester reads the flag as its flush
+  // acknowledge, so a low it sees after raising the request always follows a
+  // flush that began after that request. For the synchronizer's depth after
+  // each clear, flush_sync can still show the flag from before the clear, so
+  // neither a further clear nor arming is decided on it.
+  localparam int unsigned BLANK_CYCLES = 3;
+
+  logic                              flush_pending;
+  logic                              flush_clear;
+  logic [$clog2(BLANK_CYCLES+1)-1:0] blank_count;
+  logic                              fresh;
+
+  assign fresh = blank_count == '0;
+  assign flush_clear = flush_sync && fresh && !armed && !ack;
+  assign flush_ack = flush_pending;
+
+  always_ff @(posedge clk or posedge flush_req) begin
+    if (flush_req) begin
+      flush_pending <= 1'b1;
+    end else if (flush_clear) begin
+      flush_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blank_count <= ($clog2(BLANK_CYCLES + 1))'(BLANK_CYCLES);
+    end else if (flush_clear) begin
+      blank_count <= ($clog2(BLANK_CYCLES + 1))'(BLANK_CYCLES);
+    end else if (!fresh) begin
+      blank_count <= blank_count - 1'b1;
+    end
+  end
+
   clb_sync u_flush_sync (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (flush_req),
+      .d    (flush_pending),
       .q    (flush_sync)
   );
 
@@ -51,18 +88,14 @@ module clb_access_responder
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_seen <= 1'b0;
-      flush_ack  <= 1'b0;
       armed      <= 1'b0;
       ack        <= 1'b0;
     end else if (flush_sync) begin
       flush_seen <= 1'b1;
-      flush_ack  <= 1'b1;
       armed      <= 1'b0;
       ack        <= 1'b0;
     end else begin
-      flush_ack <= 1'b0;
-
-      if (flush_seen && !flush_ack && !req_sync) begin
+      if (flush_seen && fresh && !req_sync) begin
         armed <= 1'b1;
       end
 
@@ -113,11 +146,11 @@ module clb_access_responder
   else $error("valid request withdrawn while still seen high");
 
   a_flush_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_sync |=> !armed && !ack && flush_ack)
+  assert property (@(posedge clk) disable iff (!rst_n) flush_sync |=> !armed && !ack)
   else $error("flush did not clear the responder");
 
   a_armed_after_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) !armed && (flush_ack || !flush_seen) |=> !armed)
+  assert property (@(posedge clk) disable iff (!rst_n) !armed && (flush_sync || !fresh || !flush_seen) |=> !armed)
   else $error("responder armed before the flush closed");
 `endif
 

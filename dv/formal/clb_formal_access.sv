@@ -345,9 +345,8 @@ module clb_formal_access
   end
 
   // tracked access, engine side
-  // A flush acknowledge raised after a requester reset belongs to the flush
-  // of that reset, because a request is issued only after the previous flush
-  // has closed.
+  // The flush flag is set by a requester reset, so a flag seen low after
+  // the reset has been cleared by a flush that began after it.
   logic [1:0] executions = '0;
   logic       flushed_after_reset = 1'b0;
   logic       tracked_serve;
@@ -362,7 +361,7 @@ module clb_formal_access
     if (tracked_serve && executions != 2'd3) begin
       executions <= executions + 1'b1;
     end
-    if (requester_reset_seen && engine_flush_ack) begin
+    if (requester_reset_seen && !engine_flush_ack) begin
       flushed_after_reset <= 1'b1;
     end
   end
