@@ -206,14 +206,23 @@ response that is being taken stays stable while a reset lands.
 
 No engine flop is cleared by ``presetn``, ``trst_n`` or Test-Logic-Reset. A
 master's reset reaches the engine only as a flush request, a level that the
-requester raises after its own reset. The responder synchronizes it, clears
-its request, acknowledge and armed state synchronously, and answers with a
-flush acknowledge. The requester then drops the flush request, and the
-responder arms again once it has seen both the flush request and the access
-request low. Until the flush has closed the requester trusts neither
-acknowledge nor armed. A write is therefore applied to every bit of its
-register in one ``bist_clk`` cycle or not at all, and a request dropped by the
-master's reset was executed once before the flush or never.
+requester raises during and after its own reset. The request sets a flush
+flag in the engine asynchronously, and that flag is the flush acknowledge. It
+is the one engine flop that a master's reset reaches, and the responder reads
+it only through a synchronizer. While the responder sees it set, it clears its
+request, acknowledge and armed state. The requester drops the flush request
+once it sees the flag set, and the responder clears the flag after its own
+state. Because the request itself sets the flag, a clear flag seen by the
+requester after raising the request always follows a flush that began after
+it, even when an earlier flush request was cut short by a reset. For the
+synchronizer's depth after each clear the responder decides nothing on the
+flag, and it arms again once it sees the flag clear and the access request
+low. The requester synchronizes the flag together with the armed state, and
+the responder clears armed first, so a flush seen closed never comes with an
+armed state from before it. Until the flush has closed the requester trusts
+neither acknowledge nor armed. A write is therefore applied to every bit of
+its register in one ``bist_clk`` cycle or not at all, and a request dropped by
+the master's reset was executed once before the flush or never.
 
 On the requester side only the engine-reset flag takes ``bist_rst_n``. It is
 set asynchronously however short the pulse, read through a synchronizer, and
