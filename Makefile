@@ -1,7 +1,7 @@
 include tools/tools.mk
 
 BUILDS := large small
-UNITS := sequencer clock_controller
+UNITS := sequencer clock_controller access_link
 BUILD_DIR := build
 NPROC := $(shell nproc)
 TEST_TIMEOUT ?= 600

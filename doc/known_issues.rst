@@ -9,35 +9,7 @@ reported there, but do not fail it.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Test
-     - Reason
-   * - ``access.apb_stranded`` and ``access.tap_stranded``
-       (``make formal-proof-access.apb_stranded`` and
-       ``make formal-proof-access.tap_stranded``), which ``make formal`` does
-       not run.
-     - A flush can close on the flush acknowledge of an earlier flush request.
-       The later flush request then reaches the responder after the requester
-       has issued an access, clears the armed state, and the responder does not
-       arm again while that request is high, so the master hangs until its own
-       reset or ``bist_rst_n``. The proofs reach it after a ``bist_rst_n``
-       pulse during the flush that follows ``presetn`` (step 41) and after a
-       Test-Logic-Reset shortly after a flush acknowledge (step 35), with the
-       master's clock up to twice as fast as ``bist_clk``. No fix is in this
-       tree.
-   * - The access link bench ``dv/unit/access_link``, run by hand in the
-       simulator with ``+clb_sync_random +reset_rate=40 +no_engine_reset``.
-     - It sweeps the clock ratio from a requester far faster than ``bist_clk``
-       to far slower. Most seeds (1 and 3 to 5, for example) end in the hang
-       above. Seed 315 serves an access dropped by a requester reset after the
-       flush of that reset has closed, while the next access changes the
-       payload, which can mix two accesses in silicon. Both need the
-       requester's clock faster than ``bist_clk`` (the stale serve about four
-       times faster) and resets of the requester in mid-flush. The root cause
-       is the same, and no fix is in this tree.
+None at present.
 
 Missed targets
 --------------

@@ -214,8 +214,8 @@ module tb_access_link;
     end
     $display("tracked access taken %0d, executions %0d, reset seen %0d", u_harness.tracked_taken,
              u_harness.executions, u_harness.any_reset_seen);
-    if (errors == 0) $display("PASS tb_access_link");
-    else $display("FAIL tb_access_link %0d errors", errors);
+    if (errors != 0) $fatal(1, "TEST FAILED access_link: %0d errors", errors);
+    $display("TEST PASSED access_link");
     $finish;
   end
 
