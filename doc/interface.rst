@@ -617,11 +617,11 @@ Every other address is unmapped. The fields are:
    * - PATTERN_INDEX
      - 23:0
      - PATTERN_INDEX
-     - Capture windows ended since START
+     - Capture windows ended since START, modulo 2^24
    * - RUN_CYCLES
      - 31:0
      - RUN_CYCLES
-     - Cycles since START was served, frozen when BUSY drops
+     - Cycles since START was served, modulo 2^32, frozen when BUSY drops
    * - MASK[w]
      - b
      - MASK
@@ -1084,7 +1084,7 @@ generator and the toggle LFSR step only in shift cycles, so with every group
 updating, the first two shifts carry the same ``chain_in``. STATUS.DONE,
 ``bist_done`` and the result are set at the end of cycle F + L + 1, so DONE
 first reads 1 in cycle T = 6 + S + P(L + 2S + W) + L, and RUN_CYCLES then reads
-T. The per-pattern overhead is exactly 2S + W cycles, and no cycle inside a
+T modulo 2^32 (T can exceed 2^32 for the longest runs). The per-pattern overhead is exactly 2S + W cycles, and no cycle inside a
 load is idle.
 
 On a shift cycle every domain clock that is in test mode pulses once at the
