@@ -411,3 +411,88 @@ Found in implementation
      - ``engine_reset_read``, ``engine_reset_tap_write``, ``reset_read_ack``,
        access proofs ``executed_at_most_once`` and
        ``never_executed_after_failure`` (bounded)
+
+Review of the closure changes
+-----------------------------
+
+Two later changes were reviewed in the same way, each by a reviewer with only
+the requirements, the specification and the change: the shared watchdog
+prescaler with the merged pattern counter, which brought the small build
+within its cell target, and the flush of the register-access handshake, whose
+first fix was withdrawn after its review. The proof of a stranded request that
+started the second change is listed first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - The clock controller's unit testbench left the new ``watchdog_tick``
+       input open, so no watchdog ever expired and every stopped-clock case
+       failed.
+     - medium
+     - The testbench drives a 64-cycle prescaler at a random phase and checks
+       every report to the cycle, with both ends of the range reached.
+     - ``unit/clock_controller``
+   * - R3-2
+     - ``clock_fault_mode`` still required CLOCK_ERROR at least 1008 cycles
+       after the CTRL write, while the watchdog may now report from t + 962.
+     - medium
+     - The test checks the specification's range from the cycles in which
+       the write and each read can have been served.
+     - ``clock_fault_mode``
+   * - R3-3
+     - RUN_CYCLES is 32 bits wide, but the longest run the configuration
+       allows lasts about 1.4 x 10^11 cycles. PATTERN_INDEX wraps in compressed
+       scan, where the number of loads has no limit.
+     - low
+     - The specification states that both registers count modulo their width.
+       The RTL is unchanged.
+     - none (arithmetic)
+   * - AF-1
+     - A flush closes on the acknowledge of an earlier flush request that a
+       requester reset cut short. The late request then clears the armed state
+       after the requester has issued an access, and the responder does not arm
+       again while that request is high, so the master hangs until a reset.
+       The proof reaches it after a ``bist_rst_n`` pulse during the flush that
+       follows ``presetn``, and after a Test-Logic-Reset shortly after a flush
+       acknowledge, with the master's clock up to twice as fast as
+       ``bist_clk``.
+     - high
+     - The flush acknowledge is a flag that the flush request sets in the
+       engine asynchronously and the responder clears after its own state, so
+       a flush closes only on a flush that began after its request (R4-1).
+     - access proofs ``request_never_stranded`` (``apb_stranded``,
+       ``tap_stranded``), ``unit/access_link``
+   * - R4-1
+     - First fix of AF-1: the responder held a flush while it served a
+       request and armed after every closed flush whatever the access request.
+       With the requester's clock four times as fast as ``bist_clk`` and
+       frequent ``presetn``, a flush closed on a late acknowledge again, a
+       request dropped by the reset was served after the flush, and its
+       acknowledge completed the next access with the wrong read data.
+     - high
+     - Withdrawn. The root cause is a flush acknowledge that does not answer
+       its own request, which the flush flag removes.
+     - ``unit/access_link`` (seed 313 with ``+clb_sync_random +reset_rate=40
+       +no_engine_reset`` and seeds 301 to 400)
+   * - R4-2
+     - The responder's assertion that a valid request is held until served
+       fired when a requester reset withdrew a request before its flush was
+       seen, which the protocol allows.
+     - medium
+     - The assertion also accepts a request seen low.
+     - ``unit/access_link``, ``make formal-sim-access``
+   * - R4-3
+     - The proofs bound the clock ratio to 2 and fix the synchronizer latency,
+       so they could not reach R4-1.
+     - low
+     - The access link bench sweeps the ratio from 16 to 1/16 with the random
+       synchronizer delay. The proofs keep their bound, which the known-issues
+       list gives.
+     - ``unit/access_link``
