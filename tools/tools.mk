@@ -5,7 +5,7 @@ sim_run = poppy sim +incdir+{filedir} -f {filelist} $(1) --top {top} --seed {see
 sim_random_state = --two-state=random:{seed} --two-state-module clb_top
 
 # $(1) file list, $(2) top
-sim_unit = poppy sim +incdir+$(dir $(1)) -f $(1) --top $(2) --seed 1
+sim_unit = poppy sim +incdir+$(dir $(1)) -f $(1) --top $(2) --seed 1 $(3)
 
 # elaboration checks
 # $(1) file list, $(2) top
