@@ -95,11 +95,14 @@ VERILATOR_RUN_TEMPLATE = $(VERILATOR_DIR)/{bench}_{build}/Vtb \
 
 unit_list = $(firstword $(wildcard dv/unit/$(1)/*.f) dv/unit/$(1)/missing.f)
 unit_top = tb_$(1)
-unit_sim = $(call sim_unit,$(call unit_list,$(1)),$(call unit_top,$(1)))
+# the access link bench runs with frequent requester resets and the random synchronizer delay
+UNIT_ARGS_access_link := +clb_sync_random +reset_rate=40 +no_engine_reset
+
+unit_sim = $(call sim_unit,$(call unit_list,$(1)),$(call unit_top,$(1)),$(UNIT_ARGS_$(1)))
 unit_verilator = mkdir -p $(VERILATOR_DIR) && verilator $(VERILATOR_SIM_FLAGS) \
 	-Mdir $(VERILATOR_DIR)/unit_$(1) +incdir+$(dir $(call unit_list,$(1))) -f $(call unit_list,$(1)) \
 	--top-module $(call unit_top,$(1)) -o Vunit \
-	&& $(VERILATOR_DIR)/unit_$(1)/Vunit +verilator+coverage+file+$(COVERAGE_DATA)/unit_$(1)_verilator.dat
+	&& $(VERILATOR_DIR)/unit_$(1)/Vunit $(UNIT_ARGS_$(1)) +verilator+coverage+file+$(COVERAGE_DATA)/unit_$(1)_verilator.dat
 
 # ONLY=REGEX runs just the runs and checks whose names match, for example ONLY='^lbist/small/'
 RUNNER = python3 scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
