@@ -344,6 +344,40 @@ module clb_formal_access
     any_reset_before       <= any_reset_seen;
   end
 
+  // reset in mid-access, for the cover properties
+  // A reset of either side meets a pending access after the link has been
+  // ready once, the link then leaves ready and returns once its flush has
+  // closed, and only then is the tracked access taken.
+  localparam int unsigned CUT_REQUESTER = 0;
+  localparam int unsigned CUT_ENGINE = 1;
+
+  logic       link_was_ready = 1'b0;
+  logic       pending_before = 1'b0;
+  logic [1:0] cut_reset;
+  logic [1:0] cut_seen = '0;
+  logic [1:0] cut_link_left = '0;
+  logic [1:0] cut_flushed = '0;
+  logic [1:0] tracked_after_cut = '0;
+
+  assign cut_reset[CUT_REQUESTER] = !requester_rst_n;
+  assign cut_reset[CUT_ENGINE] = !bist_rst_n;
+
+  always_ff @(posedge step_clk) begin
+    pending_before <= pending;
+    link_was_ready <= link_was_ready || u_requester.link_ready;
+    for (int i = 0; i < 2; i++) begin
+      cut_seen[i] <= cut_seen[i] || (link_was_ready && pending_before && cut_reset[i]);
+      cut_link_left[i] <= cut_link_left[i] || (cut_seen[i] && !u_requester.link_ready);
+      cut_flushed[i] <= cut_flushed[i] || (cut_link_left[i] && u_requester.link_ready);
+    end
+  end
+
+  always_ff @(posedge requester_clk) begin
+    if (take && marker) begin
+      tracked_after_cut <= cut_flushed;
+    end
+  end
+
   // tracked access, engine side
   // A flush acknowledge raised after a requester reset belongs to the flush
   // of that reset, because a request is issued only after the previous flush
@@ -398,6 +432,12 @@ module clb_formal_access
 
   tracked_failed :
   cover property (@(posedge requester_clk) report_reset_failure);
+
+  completed_after_requester_cut :
+  cover property (@(posedge requester_clk) report_ok && tracked_after_cut[CUT_REQUESTER]);
+
+  completed_after_engine_cut :
+  cover property (@(posedge requester_clk) report_ok && tracked_after_cut[CUT_ENGINE]);
 `else
   executed_at_most_once :
   assert property (@(posedge bist_clk) tracked_serve |-> executions == 2'd0)
@@ -431,6 +471,12 @@ module clb_formal_access
   assert property (@(posedge requester_clk) disable iff (any_reset_seen)
       tracked_open |-> wait_cycles <= WAIT_WIDTH'(PROGRESS_LIMIT))
   else $error("access open past the progress limit");
+
+  completed_after_requester_cut :
+  cover property (@(posedge requester_clk) report_ok && tracked_after_cut[CUT_REQUESTER]);
+
+  completed_after_engine_cut :
+  cover property (@(posedge requester_clk) report_ok && tracked_after_cut[CUT_ENGINE]);
 `endif
 
 endmodule
