@@ -1,6 +1,6 @@
 FORMAL_DIR := build/formal
-FORMAL_TASKS := access.apb access.tap access.apb_engine_reset access.tap_engine_reset \
-	access.apb_deep access.tap_deep access.apb_stranded access.tap_stranded \
+FORMAL_TASKS := access.apb access.apb_data access.apb_progress access.apb_cover \
+	access.tap access.tap_data access.tap_progress access.tap_cover \
 	clock.prove sequencer.prove sequencer.cover
 FORMAL_BENCHES := access clock sequencer
 
