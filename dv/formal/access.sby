@@ -1,18 +1,21 @@
 [tasks]
 apb apb_wiring control
 apb_data apb_wiring data
-apb_progress apb_wiring progress
+apb_progress apb_wiring progress progress_bounded
 apb_cover apb_wiring cover
 tap tap_wiring control
 tap_data tap_wiring data
-tap_progress tap_wiring progress
+tap_progress tap_wiring progress progress_bounded
 tap_cover tap_wiring cover
+apb_progress_unbounded apb_wiring progress progress_unbounded
+tap_progress_unbounded tap_wiring progress progress_unbounded
 
 [options]
 control: mode prove
 data: mode prove
-progress: mode bmc
-progress: depth 144
+progress_bounded: mode bmc
+progress_bounded: depth 144
+progress_unbounded: mode prove
 cover: mode cover
 cover: depth 144
 multiclock on
@@ -20,7 +23,8 @@ multiclock on
 [engines]
 control: abc pdr
 data: abc pdr
-progress: abc bmc3
+progress_bounded: abc bmc3
+progress_unbounded: abc pdr
 cover: smtbmc yices
 
 [script]
