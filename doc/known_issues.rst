@@ -9,7 +9,31 @@ reported there, but do not fail it.
 Failing tests
 -------------
 
-None at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test
+     - Reason
+   * - ``make formal-sim-access`` fails on the responder's ``a_valid_held``
+       (four times with seed 1, first at 86,375 ns).
+     - A requester reset drops a request that the responder has just seen and
+       not yet served, and the flush reaches the responder in the same cycle
+       as the fall. The assertion allows no withdrawal at all, while the
+       design withdraws such a request as ``Resets in mid-access`` describes.
+       The assertion, not the design, needs to allow for the fall of the
+       synchronized request.
+   * - ``access.tap_progress_unbounded`` (abc pdr, outside ``make formal``)
+       fails ``progress_bounded`` at step 177. After two ``bist_rst_n``
+       pulses a TAP access stays PENDING until the next reset.
+     - The second pulse sets the requester's reset flag in
+       ``LINK_RECOVER``, which clears it again at the next edge, and the
+       requester runs one flush. It enters ``LINK_FLUSH`` with its
+       synchronized flush acknowledge still high from the flush before, and
+       closes the flush on it while the responder is in reset. The responder
+       leaves reset unflushed and never arms, and the requester stays in
+       ``LINK_READY`` with no reset flag, so nothing is issued. The task runs
+       for about 9 minutes, which is why it stays out of ``make formal``.
 
 Missed targets
 --------------
@@ -71,13 +95,16 @@ Weaknesses
    * - The unmasked-X half of ``x_sources`` runs only in the four-state
        simulator.
      - Verilator is two-state and cannot carry X.
-   * - The formal proofs of the access handshake are bounded, at 64 steps for
-       all seven properties and at 80 steps for four of them.
-     - abc pdr did not converge. A flush after a reset in mid-access and the
-       access that follows it need about 120 steps, so beyond the bounds they
-       are shown by simulation only (the random-stimulus bench and the
-       top-level reset tests). The proofs cover clock ratios up to 2 (3 for
-       the clock controller).
+   * - ``progress_bounded`` of the access handshake is checked in
+       ``make formal`` to a bound of 144 steps only (``access.apb_progress``,
+       ``access.tap_progress``). The other seven access properties are
+       proved unbounded.
+     - The wait count can pass 64 only from about step 135, so the bound
+       reaches a late access only where the requester clock runs at nearly
+       its fastest rate, and it misses the hang listed under failing tests.
+       The unbounded tasks fail in the TAP wiring and did not finish in 30
+       minutes in the APB wiring. The proofs cover clock ratios up to 2 (3
+       for the clock controller).
    * - The checks of ``reset_write_cut`` do not see APB holding flops cleared
        by ``presetn``.
      - A planted fault of that kind failed the runs only through the design's
