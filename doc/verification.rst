@@ -4,12 +4,12 @@ Clayton-LBIST verification
 The block is verified at its ports by two SystemVerilog testbenches, ``tb``
 for the engine, the register file and the pins, and ``tb_bsr`` for the
 boundary register and the AC lanes. Each drives ``clb_large`` or ``clb_small``
-and checks the results against a C reference model over DPI. The sequencer and
-the clock controller also have testbenches of their own, and three formal
-harnesses prove the register-access handshake, the clock controller and the
-capture scheduler. The testbenches and the models are written from the
-interface specification. Expected values come from a model or from an
-independent computation in the testbench, never from the design.
+and checks the results against a C reference model over DPI. The sequencer, the
+clock controller and the register-access link also have testbenches of their
+own, and three formal harnesses prove the register-access handshake, the clock
+controller and the capture scheduler. The testbenches and the models are
+written from the interface specification. Expected values come from a model
+or from an independent computation in the testbench, never from the design.
 
 Every testbench runs in the four-state simulator and in Verilator. Verilator
 is two-state and measures line, branch and cover point coverage. The
@@ -56,8 +56,9 @@ compiled with them.
      - Scan chains clocked by ``dom_clk``, described below
    * - Pins
      - ``tb.sv``
-     - ``pad_out`` looped to ``pad_in``, or random values on ``pad_in``, and
-       random ``core_out`` and ``core_oe`` on every ``dom_clk[0]`` edge
+     - ``pad_out`` looped to ``pad_in``, random values on ``pad_in``, or pad
+       levels set by the test, and random ``core_out`` and ``core_oe`` on every
+       ``dom_clk[0]`` edge
    * - Monitors
      - ``tb_monitor.svh``
      - Source of every ``dom_clk`` pulse, capture pulses per domain per
@@ -67,6 +68,12 @@ compiled with them.
      - ``tb_regs.svh``
      - Every access of both masters passed to the model, and reads compared
        where the model knows the value
+   * - Payload check
+     - ``tb_payload_monitor.sv``
+     - Bound to every ``clb_access_requester`` and active in every run. The
+       payload sampled when the request is first seen high must not change
+       until the request falls or, after a reset of the requester, until the
+       engine's flush acknowledge is sampled
    * - Cover points
      - ``tb_cover.svh``
      - Covergroups and cover properties, described under `Cover points`_
@@ -119,6 +126,15 @@ closes, so the testbench writes CTRL with the value it already holds until the
 write is accepted. Such a write is refused exactly while a change is open, and
 the model must agree with every refusal.
 
+The model predicts ``core_in`` from the pin states of the specification. It is
+0 in the LBIST safe state, the update stage of each input cell under EXTEST,
+EXTEST_PULSE, EXTEST_TRAIN, CLAMP and HIGHZ, and ``pad_in`` otherwise. The
+update stages are loaded at Update-DR while the boundary register is selected,
+kept through changes of instruction and Test-Logic-Reset by TMS, and cleared
+by ``trst_n``. The testbench passes the model the instruction at Update-IR and
+Test-Logic-Reset, the bits shifted at each Update-DR, ``trst_n`` and the pad
+values.
+
 ``dv/model/clb_bsr_model.c`` models the boundary register for ``tb_bsr`` and
 is described with that testbench.
 
@@ -136,10 +152,13 @@ every right-hand value taken before the edge:
   taking b[c][i-1],
 * with ``cut_scan_en`` 0 it captures, b[c][i] taking
   b[c][i] XOR (b[c][(i+1) mod L] AND NOT b[(c+1) mod NUM_CHAINS][i]), and
-  b[c][0] also taking ``core_in[c mod NUM_IO]`` in the XOR.
+  b[c][p] also taking ``core_in[c mod NUM_IO]`` in the XOR, at position
+  p = (c / ``NUM_IO``) mod L.
 
 Chain (c+1) mod ``NUM_CHAINS`` lies in the next domain, so every capture has a
-path between two domains. N capture pulses apply the capture N times. A chain
+path between two domains. Each group of ``NUM_IO`` chains takes the pins at a
+position of its own, so that the chains of one compactor channel do not cancel
+a pin in one unload cycle. N capture pulses apply the capture N times. A chain
 marked as an X source captures X into b[c][0] instead, and the model treats
 that bit as unknown. While ``cut_test_mode`` is 0 the core ignores its clocks.
 The core starts unknown, and a full load overwrites every bit before it is
@@ -252,8 +271,17 @@ pair of clock periods (nominal, ``func_clk`` slower than ``bist_clk``,
 that the two gate latches are not both open and that no phase is shorter than
 the faster clock's half period, that ``dom_clk`` equals ``func_clk`` in
 functional mode, and that every shift burst and capture has its exact pulse
-count. A watchdog fault must come no earlier than ``CLOCK_WATCHDOG_CYCLES``
-``bist_clk`` cycles after its own edge and no later than 4 cycles after that.
+count.
+
+The bench drives ``watchdog_tick`` from a prescaler of its own, which ticks
+every 64 ``bist_clk`` cycles from a random phase drawn at every
+``bist_rst_n``. Every test-mode, capture-rise and capture-fall report is
+checked against the specification's range of t + 960 to t + 1023, with t the
+watchdog's start cycle, and must come in the cycle of the sixteenth bench tick
+from t, so that ``fault_set`` is seen exactly 2 cycles after that tick. Each
+watchdog's starts are placed in turn in a cycle with a tick (report at
+t + 960), in the cycle after a tick (report at t + 1023) and at any phase. The
+bench fails unless every watchdog has reported at both ends of the range.
 
 .. list-table::
    :header-rows: 1
@@ -267,11 +295,26 @@ count. A watchdog fault must come no earlier than ``CLOCK_WATCHDOG_CYCLES``
      - Exact pulse counts, capture pulses at the ``func_clk`` rate, no fault,
        ``mode_open`` high from the change until the acknowledge
    * - ``func_clk`` stopped before test mode is entered
-     - Test-mode fault at the limit, no acknowledge
-   * - Done stuck high, request withdrawn, capture on a stopped clock resumed
-       before and after the limit
-     - Fault timing, slow gate shut while the fault or launch is held, exact
+     - Test-mode report at its tick, no acknowledge
+   * - A stuck entry into test mode, then a change back with the clock still
+       stopped (``stuck_mode_restarted``)
+     - One report for each change, each timed from its own edge,
+       ``mode_open`` closed by each report, and functional mode reached once
+       the clock resumes
+   * - Done stuck high
+     - Capture-fall report at its tick, slow gate shut while done is held
+   * - A request held 1 to 20 or 64 to 952 cycles on a stopped clock and
+       then withdrawn (``withdrawn_capture``)
+     - A capture-fall report timed from the fall when the clock stays
+       stopped past the watchdog, so a long hold shows that the fall restarts
+       the watchdog. Slow gate shut until the fast side has answered, exact
        pulses once the clock resumes
+   * - Capture on a stopped clock, resumed after the report or within 8
+       cycles of the report cycle that the prescaler's phase gives
+       (``capture_on_stopped_clock``)
+     - Report timing when the fault wins the race with done, slow gate shut
+       and fault held while the clock is stopped, exact pulses once it
+       resumes
    * - ``func_clk`` stopped after the first pulse of a train and resumed after
        the fault
      - Acknowledge low and slow gate shut while held, PULSES + 1 pulses in
@@ -284,14 +327,31 @@ count. A watchdog fault must come no earlier than ``CLOCK_WATCHDOG_CYCLES``
      - No fault, the request never served, no pulse after re-entry until a new
        request
 
+``dv/unit/access_link/tb_access_link.sv`` wraps the access harness of
+`Register-access handshake`_ in the APB wiring and runs it for 200,000 steps
+with random accesses, stalls, refusals and time-outs. Every epoch of 3,000
+steps draws a new clock ratio, from a requester 16 times faster than
+``bist_clk`` to 16 times slower. Every access carries an id, and the bench
+scores each execution and completion. An access must not be served after the
+flush that follows its requester's reset has closed, served twice, served
+after it ended with an error, or served before its payload has been stable for
+two engine edges. One that completes without error must have been served
+exactly once and return its own response. With both sides idle and every
+synchronizer settled, the requester's expected serve toggle must equal the
+responder's. ``+no_requester_reset`` and ``+no_engine_reset`` turn off the
+random resets of either side, ``+reset_rate`` sets how often they come, and
+``+trace_from`` and ``+trace_to`` print a window of steps. ``make test`` runs
+the bench with ``+clb_sync_random +reset_rate=40 +no_engine_reset``
+(``UNIT_ARGS_access_link`` in the ``Makefile``).
+
 Tests
 -----
 
 ``dv/tests.list`` (``tb``) and ``dv/tests_bsr.list`` (``tb_bsr``) hold one run
 a line: test, build, seed and plusargs. Every test has lines in both builds,
 and every line runs in both simulators with the same seed, which goes to the
-simulator's own seed option. The two unit testbenches and the checks of
-`Independent checks`_ also run in ``make test``.
+simulator's own seed option. The three unit testbenches, in both simulators,
+and the checks of `Independent checks`_ also run in ``make test``.
 
 A review row (DR, R2, CR or IM) in the table is a row of the design review.
 The sweep tests print how often each outcome of their sweep occurred.
@@ -383,8 +443,16 @@ The sweep tests print how often each outcome of their sweep occurred.
        ``bist_rst_n``, 8 times at random ``bist_clk`` phases. A TAP write
        after Test-Logic-Reset by ``trst_n`` or TMS within 4 ``tck`` and 6
        ``bist_clk`` periods, and after ``bist_rst_n`` from Pause-DR within 22
-       ``tck`` and 14 ``bist_clk`` periods. After Test-Logic-Reset, writes with
-       the flush held past the next scan apply their own payloads
+       ``tck`` and 14 ``bist_clk`` periods. The first TAP write is checked on
+       every trial, also when the next scan finds it PENDING or IGNORED. It
+       must not end with ERROR and must be applied with its own payload. After
+       Test-Logic-Reset, writes with the flush held past the next scan apply
+       their own payloads. ``+source=bist`` adds 4 trials in which
+       ``bist_rst_n`` pulses after the take and before the next rising edge of
+       ``tck`` with ``bist_clk`` held, and the next scan is shifted whole and
+       parked in Pause-DR while the flush runs. SEED_LO reads the written or
+       the reset value, every register matches the model before and after the
+       parked scan's Update-DR, and that scan ends OK
      - DR-15, IM-2, CR-11
    * - ``engine_reset_pulse``
      - A one-cycle ``bist_rst_n`` pulse in an APB write and in a TAP write
@@ -423,7 +491,11 @@ The sweep tests print how often each outcome of their sweep occurred.
        same master, which succeeds. SEED_LO holds the old or the new value
        whole, the new one if the cut write completed, SEED_HI what was last
        written, and a third value still stands a few hundred cycles later.
-       ``+bist_mhz`` (400 or 50)
+       EXPECT_LO, EXPECT_HI and every MASK word get random values at setup.
+       Every write whose outcome the test has seen is passed to the model, and
+       every mapped register is compared with the model after each cut and at
+       the end of the sweep, except the bits that the model leaves unknown
+       after a stopped run. ``+bist_mhz`` (400 or 50)
      - DR-11, CR-4
    * - ``access_late_ack``
      - With a 20 ns ``bist_clk`` stopped, write A is issued and the clock
@@ -532,12 +604,16 @@ The sweep tests print how often each outcome of their sweep occurred.
      - DR-14
    * - ``clock_fault_mode``
      - The LBIST fault, then TEST_MODE cleared with the clock stopped.
-       TEST_ACTIVE reads 0 at once, CTRL writes are refused while the change
-       is open, and the stuck change is reported 1008 to 1088 ``bist_clk``
-       cycles after the write, and not again in the next 1088. Test mode is
-       entered again with the clock resumed before or after (``+resume``), no
-       domain pulses from ``func_clk`` for 150 ``pclk`` cycles, and a run
-       matches the model
+       TEST_ACTIVE reads 0 at once and CTRL writes are refused while the
+       change is open. With t the cycle after the write is served, every
+       STATUS read of CLOCK_ERROR 0 must be one that could have been served
+       before t + 1025, and the first read of 1 one that could have been
+       served at or after t + 962. The cycles in which the write and each read
+       can have been served are bounded by their synchronizers. The test fails
+       if CLOCK_ERROR is never read as 1, and the change is not reported again
+       in the next 1088 cycles. Test mode is entered again with the clock
+       resumed before or after (``+resume``), no domain pulses from
+       ``func_clk`` for 150 ``pclk`` cycles, and a run matches the model
      - DR-14, CR-6, CR-7
    * - ``cs_random``
      - Random channel data over several patterns, with a half-length load, a
@@ -582,6 +658,16 @@ The sweep tests print how often each outcome of their sweep occurred.
        clear, a new run matches the model, and an LBIST run with random
        channel words keeps ``scan_out`` at 0
      - reset alone
+   * - ``cs_live_pins``
+     - Compressed scan with live pins under the instruction given by
+       ``+instruction`` (IDCODE, BYPASS, SAMPLE, EXTEST, EXTEST_TRAIN, HIGHZ
+       or CLAMP), six patterns and L = 40. Before every load the test draws
+       new random pads, applied in the load's first shift cycle. Where the
+       boundary register is selected it also scans new random cells, with
+       their Update-DR inside that load's shift phase. ``core_in`` is
+       compared with the model at every capture pulse, and every unload with
+       the model. The test fails if no capture pulse saw a pin at 1
+     - compressed scan
    * - ``tap_instruction_states``
      - Every instruction held through every TAP state but Test-Logic-Reset,
        shifting zeros. An Update-DR while an access is pending with
@@ -660,6 +746,9 @@ The sweep tests print how often each outcome of their sweep occurred.
    * - ``unit/clock_controller``
      - The clock controller unit testbench
      - DR-1, IM-1, CR-7
+   * - ``unit/access_link``
+     - The access link unit testbench
+     - AF-1, R4-1, R4-3
 
 The compressed-scan tests act as the tester. A load drives ``scan_en`` high
 for I + S cycles with one channel word per cycle, and the unload of shift s is
@@ -668,11 +757,17 @@ every cycle and must be 0 in every cycle without an unload value, and channels
 that the model reports as unknown are not compared. While the pin is low or
 the engine is idle the channels carry random data. After every full load the
 core is compared with the model's loaded state (every 61st bit above 16,384
-bits). The capture takes ``core_in``, which the model assumes to be 0, so
-these tests load CLAMP first. Every run ends with a STATUS read in which
+bits). The compressed-scan tests other than ``cs_live_pins`` load CLAMP
+first, which holds ``core_in`` at the input cells' update stages, 0 after
+``trst_n``. Every run ends with a STATUS read in which
 CAPTURE_OVERRUN is set only after a planned early rise. The mask code's index
 field is log2(``NUM_CHAINS``) bits wide, so no index at or above
 ``NUM_CHAINS`` can be sent.
+
+``cs_live_pins`` changes the pads only in shift cycles, on a falling edge of
+``bist_clk``, so no pad changes while the core captures. The pins reach
+``scan_out`` only while the chain length is at least 16 in ``clb_large`` and 8
+in ``clb_small``, and its runs use 40.
 
 Plusargs
 ~~~~~~~~
@@ -708,6 +803,9 @@ Plusargs
    * - ``+source``, ``+bist_mhz``
      - per test
      - Reset under test, and ``bist_clk`` at 400 or 50 MHz
+   * - ``+instruction``
+     - ``idcode``
+     - Instruction loaded for ``cs_live_pins``
    * - ``+fault_domain``, ``+stop_at``, ``+resume``, ``+long_window``
      - per test
      - Faulted domain, stop time, resume time or order, window of 2000 cycles
@@ -726,6 +824,11 @@ Plusargs
    * - ``+max_cycles``
      - 400,000
      - Watchdog of ``tb`` in ``pclk`` cycles
+   * - ``+design_assertions_off``
+     - off
+     - ``$assertoff`` on the design in the four-state simulator. Verilator
+       applies ``$assertoff`` to the whole model, so there the plusarg fails
+       the run
 
 Assertions
 ----------
@@ -734,8 +837,10 @@ The RTL carries concurrent assertions on its handshakes, payloads, gates and
 pin controls, in the access requester and responder, the APB port, the
 register file, the clock controller, the sequencer, the TAP, the boundary
 register and the datapath units. They are compiled in every simulation run,
-so any of them fails the test that trips it. The testbenches add the
-following at the ports.
+so any of them fails the test that trips it unless
+``+design_assertions_off`` is given. Among them, ``tick_single`` in
+the clock controller requires that ``watchdog_tick`` is never high in two
+cycles running. The testbenches add the following at the ports.
 
 .. list-table::
    :header-rows: 1
@@ -915,10 +1020,14 @@ requester is wired as the APB port has it (reset through ``clb_reset_sync``,
 payload held by the master, time-out) or as the TAP has it (raw ``trst_n``
 joined by a registered Test-Logic-Reset flag, no time-out). A stub serves every
 valid request at once or one cycle late and answers with the write data as
-read data and a free error bit. ``MAX_HALF_PERIOD`` is 2. The requester's
-engine-reset flag starts free, which includes a second flush after power-up.
-One access, chosen by a free input, carries a marker in its top data bit, and
-the properties are about it.
+read data and a free error bit. ``MAX_HALF_PERIOD`` is 2, so each clock rises
+at least once in every 4 steps. The requester's engine-reset flag starts free,
+which includes a second flush after power-up. One access, chosen by a free
+input, carries a marker in its top data bit, and the properties are about it.
+The resets are ``presetn`` in the APB wiring, ``trst_n`` or Test-Logic-Reset
+in the TAP wiring, and ``bist_rst_n`` in both. Every reset changes only at a
+step, and every access task maps the step clock to the solver's own step
+with ``formalff -clk2ff``, so one solver step is one harness step.
 
 .. list-table::
    :header-rows: 1
@@ -933,25 +1042,47 @@ the properties are about it.
    * - ``never_executed_after_flush``
      - Never served once the responder has acknowledged the flush that
        follows a requester reset
-   * - ``payload_as_issued``
-     - When served, the engine sees the payload as taken in every bit that can
-       vary, and 0 in the others
    * - ``completed_executed_once``
      - An access that ends without error, or with the engine's own error, was
        served exactly once
+   * - ``request_never_stranded``
+     - The request never stays high for two ``bist_clk`` cycles at an
+       unarmed responder whose flush has closed, with no acknowledge and no
+       engine-reset flag on the way
+   * - ``payload_as_issued``
+     - When served, the engine sees the payload as taken in every bit that can
+       vary, and 0 in the others
    * - ``read_data_of_access``
      - An access that ends without error returns its own read data
    * - ``progress_bounded``
      - With no reset after the take, the access ends within 64 requester
        cycles, including the wait for the flushes after power-up
 
+.. list-table::
+   :header-rows: 1
+
+   * - Cover property
+     - Reached
+   * - ``tracked_executed``
+     - The access ends without error
+   * - ``tracked_failed``
+     - The access ends with an engine-reset error
+   * - ``completed_after_requester_cut``
+     - A reset of the requester meets a pending access, and an access taken
+       after the flush that follows it ends without error
+   * - ``completed_after_engine_cut``
+     - The same after ``bist_rst_n``
+
 Clock controller
 ~~~~~~~~~~~~~~~~
 
 ``clb_formal_clock`` holds one ``clb_clock_controller`` with its gate, OR and
 reset wrappers, ``MAX_HALF_PERIOD`` 3, and a free input that can stop
-``func_clk`` for any number of steps. The watchdogs are shortened to 16
-``bist_clk`` cycles. The sequencer side keeps the engine's rules. Test mode
+``func_clk`` for any number of steps. A prescaler of the harness ticks every 4
+``bist_clk`` cycles and the watchdogs report on the fourth tick, so a report
+comes 12 to 15 cycles after the watchdog starts. A handshake's age counts
+``bist_clk`` cycles from its last edge, 1 in the first cycle after it. The
+sequencer side keeps the engine's rules. Test mode
 changes only while nothing shifts or captures and no change is open. A capture
 request rises only in acknowledged test mode with done low, no fault and no
 shift, and is held until done rises or the domain is faulted. Shifting waits
@@ -979,14 +1110,16 @@ is constant.
    * - ``fault_holds_ack``
      - The test acknowledge is low while the domain holds a capture fault
    * - ``capture_fault_not_early``
-     - A capture fault is raised only after the request or its fall has been
-       open for the watchdog's cycles
+     - A capture fault rises only at an age of the request or its fall of at
+       least 13
    * - ``mode_fault_not_early``
-     - A test-mode fault is raised only after the change has been open for the
-       watchdog's cycles
+     - A test-mode fault rises only at an age of the change of at least 13
+   * - ``capture_fault_on_tick``
+     - A capture fault rises only in the cycle after a tick
+   * - ``mode_fault_on_tick``
+     - A test-mode fault rises only in the cycle after a tick
    * - ``capture_fault_in_time``
-     - A request whose done has not risen for the watchdog's cycles is
-       reported by then
+     - A request whose done has not risen is reported by age 16
 
 Capture scheduler
 ~~~~~~~~~~~~~~~~~
@@ -1026,8 +1159,7 @@ Proof tasks
 ~~~~~~~~~~~
 
 ``make formal`` runs every task below and the three benches, and fails on a
-failed, unknown or unfinished proof. A depth counts proof steps. In 64 steps
-each clock of the access harness has at least 15 rising edges.
+failed, unknown or unfinished proof. A depth counts proof steps.
 
 .. list-table::
    :header-rows: 1
@@ -1038,56 +1170,68 @@ each clock of the access harness has at least 15 rising edges.
      - Kind
      - Properties
    * - ``access.apb``, ``access.tap``
-     - APB or TAP wiring, resets of both sides
-     - abc bmc3
-     - bounded, 64 steps
-     - all seven
-   * - ``access.apb_engine_reset``, ``access.tap_engine_reset``
-     - APB or TAP wiring, engine resets only
-     - abc bmc3
-     - bounded, 64 steps
-     - all seven
-   * - ``access.apb_deep``, ``access.tap_deep``
-     - APB or TAP wiring, resets of both sides
-     - abc bmc3
-     - bounded, 80 steps
-     - all but ``payload_as_issued``, ``read_data_of_access`` and
-       ``progress_bounded``
-   * - ``clock.prove``
-     - as above
+     - APB or TAP wiring
      - abc pdr
      - unbounded
-     - all eight
+     - ``executed_at_most_once``, ``never_executed_after_failure``,
+       ``never_executed_after_flush``, ``completed_executed_once``,
+       ``request_never_stranded``
+   * - ``access.apb_data``, ``access.tap_data``
+     - APB or TAP wiring
+     - abc pdr
+     - unbounded
+     - ``payload_as_issued``, ``read_data_of_access``
+   * - ``access.apb_progress``, ``access.tap_progress``
+     - APB or TAP wiring
+     - abc bmc3
+     - bounded, 144 steps
+     - ``progress_bounded``
+   * - ``access.apb_cover``, ``access.tap_cover``
+     - APB or TAP wiring
+     - smtbmc yices
+     - cover, 144 steps
+     - the four cover properties
+   * - ``clock.prove``
+     - harness as described
+     - abc pdr
+     - unbounded
+     - all ten
    * - ``sequencer.prove``
-     - as above
+     - harness as described
      - abc pdr
      - unbounded
      - all seven
    * - ``sequencer.cover``
-     - as above
+     - harness as described
      - smtbmc yices
      - cover, 40 steps
      - the three cover properties
 
-With the fastest clocks the requester's flush after power-up closes at about
-step 50, and a tracked access can first complete at about step 73. A flush
-after a reset in mid-access and the access after it need about 120 steps, which
-lies beyond both bounds, so they are shown by the random-stimulus bench and
-the top-level reset tests. The proofs cover clock ratios up to 2 (3 for the
-clock controller), and the TAP at 50 MHz against a 400 MHz ``bist_clk`` lies
-outside that range.
+``access.apb_progress_unbounded`` and ``access.tap_progress_unbounded`` prove
+``progress_bounded`` with abc pdr and stand outside ``make formal``. The proofs
+cover clock ratios up to 2 (3 for the clock controller), and the TAP at 50 MHz
+against a 400 MHz ``bist_clk`` lies outside that range. ``unit/access_link``
+runs the access harness at ratios up to 16.
 
 Mutants
 -------
 
 ``make mutants`` applies one-line faults, each to its own copy of ``rtl/``
 under ``build/mutants/``, and runs the test named for it in the four-state
-simulator. Each test is first run without a fault, and a fault counts only
-against a test that passes. A failing test or the testbench watchdog kills a
-mutant. A build error or the 120 s time-out (``MUTANTS_TIMEOUT``) is no kill.
-All rows run from one copy of ``dv/`` taken at the start. The target fails when
-a test fails without its fault, or when more than two mutants survive without
-an equivalence proof or a waiver, or more than two are waived.
+simulator. It runs the drawn and the hand-chosen table and reports them
+separately, and ``make mutants-hand`` runs the hand-chosen table alone. Each
+test is first run without a fault, and a fault counts only against a test that
+passes. A failing test or the testbench watchdog kills a mutant. A build error
+or the 120 s time-out (``MUTANTS_TIMEOUT``) is no kill. All rows run from one
+copy of ``dv/`` taken at the start. The target fails when a test fails without
+its fault, when more than two drawn mutants survive without an equivalence
+proof or a waiver or more than two are waived, or when a hand-chosen row is
+not killed.
+
+``scripts/mutants.py run`` takes ``--table`` (``drawn``, ``hand`` or
+``all``), ``--only`` with the rows to run, and ``--plusarg``, which adds a
+plusarg to every top-level run, the run without a fault included. The make
+targets pass it further options in ``MUTANTS_EXTRA``.
 
 Drawn mutants
 ~~~~~~~~~~~~~
@@ -1148,9 +1292,7 @@ Hand-chosen mutants
 
 ``dv/mutants_hand.tsv`` holds faults chosen by hand to show that a test sees
 a specific weakness, with the same columns and the ids h01 onward. They are
-not part of the 30 drawn rows. ``scripts/mutants.py`` reads only
-``dv/mutants.tsv``, so ``make mutants`` does not yet run this table, and its
-rows name no test.
+not part of the 30 drawn rows. Both faults lie in ``clb_access_requester``.
 
 .. list-table::
    :header-rows: 1
@@ -1160,15 +1302,25 @@ rows name no test.
      - Test
      - State
    * - h01
-     - ``next_payload`` of ``clb_access_requester`` always takes
-       ``start_payload``, never ``update_payload``
-     - none
-     - pending
+     - The TAP requester takes the payload from the live register-access
+       shift register instead of its update stage when an access is issued
+       after the Update-DR cycle (``next_payload`` always takes
+       ``start_payload``)
+     - ``reset_first_access/small/172`` (``+source=bist``)
+     - killed
    * - h02
-     - ``engine_payload`` of ``clb_access_requester`` is cleared by
-       ``rst_n``
-     - none
-     - pending
+     - The requester's payload holding flops (``engine_payload``) are cleared
+       by the requester's own reset
+     - ``reset_write_cut/small/150`` (``+source=presetn``)
+     - killed
+
+With the design's assertions off, h01 also fails runs 173 to 177 of
+``reset_first_access``, and h02 fails every run of ``reset_write_cut``,
+``access_late_ack`` and ``tap_reset_write``, where only the payload check sees
+it. ``python3 scripts/mutants.py apply ID DIR`` writes a copy of ``rtl/`` with
+one fault of either table, and
+``make mutants-hand MUTANTS_EXTRA=--plusarg=+design_assertions_off`` runs the
+hand-chosen rows with the design's assertions off.
 
 Coverage
 --------
@@ -1218,7 +1370,9 @@ These checks run in ``make test`` and do not involve the RTL.
        generator and the MISR, an independent LBIST computation against the
        model's signature, the CTRL and test-mode rules, the encoder against
        ranks measured on the model's own loads, a load shorter than the init
-       cycles and a capture on a stopped domain
+       cycles, a capture on a stopped domain, and the pin states that give
+       ``core_in`` under each instruction, in the LBIST safe state and after
+       ``trst_n``
    * - ``scripts/phase_shifter_table.py --check``
      - ``phase_shifter_table``
      - The committed phase shifter table against one generated from the ring
@@ -1245,7 +1399,8 @@ These checks run in ``make test`` and do not involve the RTL.
      - ``python/kyupy``
      - The testbench core's capture function (``dv/tests/cases/core_capture.v``)
        synthesized to gates and simulated with kyupy for 512 random states in
-       two configurations, against the model's capture function
+       three configurations, against the model's capture function. In the
+       third, the position at which a pin enters wraps around the chain
 
 Running
 -------
@@ -1265,7 +1420,8 @@ run and are reported but do not fail ``make test``.
      - Runs
    * - ``make test``
      - Every line of both test lists in both simulators, the unit testbenches
-       and the independent checks
+       (``sequencer``, ``clock_controller`` and ``access_link``) in both
+       simulators, and the independent checks
    * - ``make test ONLY='^lbist/small/'``
      - The matching runs only
    * - ``make coverage``
@@ -1273,7 +1429,10 @@ run and are reported but do not fail ``make test``.
    * - ``make formal``
      - Every proof task and the three formal benches
    * - ``make mutants``
-     - ``make mutants-proofs``, then every row of ``dv/mutants.tsv``
+     - ``make mutants-proofs``, then every row of ``dv/mutants.tsv`` and
+       ``dv/mutants_hand.tsv``
+   * - ``make mutants-hand``
+     - Every row of ``dv/mutants_hand.tsv``
    * - ``make model``
      - The model library and ``model_selftest`` outside a simulator
    * - ``make ci``
