@@ -467,8 +467,8 @@ started the second change is listed first.
      - The flush acknowledge is a flag that the flush request sets in the
        engine asynchronously and the responder clears after its own state, so
        a flush closes only on a flush that began after its request (R4-1).
-     - access proofs ``request_never_stranded`` (``apb_stranded``,
-       ``tap_stranded``), ``unit/access_link``
+     - access proofs ``request_never_stranded`` (``access.apb``,
+       ``access.tap``), ``unit/access_link``
    * - R4-1
      - First fix of AF-1: the responder held a flush while it served a
        request and armed after every closed flush whatever the access request.
