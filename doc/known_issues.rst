@@ -9,31 +9,7 @@ reported there, but do not fail it.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Test
-     - Reason
-   * - ``make formal-sim-access`` fails on the responder's ``a_valid_held``
-       (four times with seed 1, first at 86,375 ns).
-     - A requester reset drops a request that the responder has just seen and
-       not yet served, and the flush reaches the responder in the same cycle
-       as the fall. The assertion allows no withdrawal at all, while the
-       design withdraws such a request as ``Resets in mid-access`` describes.
-       The assertion, not the design, needs to allow for the fall of the
-       synchronized request.
-   * - ``access.tap_progress_unbounded`` (abc pdr, outside ``make formal``)
-       fails ``progress_bounded`` at step 177. After two ``bist_rst_n``
-       pulses a TAP access stays PENDING until the next reset.
-     - The second pulse sets the requester's reset flag in
-       ``LINK_RECOVER``, which clears it again at the next edge, and the
-       requester runs one flush. It enters ``LINK_FLUSH`` with its
-       synchronized flush acknowledge still high from the flush before, and
-       closes the flush on it while the responder is in reset. The responder
-       leaves reset unflushed and never arms, and the requester stays in
-       ``LINK_READY`` with no reset flag, so nothing is issued. The task runs
-       for about 9 minutes, which is why it stays out of ``make formal``.
+None at present.
 
 Missed targets
 --------------
@@ -49,11 +25,13 @@ Weaknesses
 
    * - Weakness
      - Reason or consequence
-   * - The small build's ``bist_clk`` slack at ``make synth`` is 417 ps, close
-       to its 15 percent margin of 375 ps.
-     - The worst path is a register write, whose byte merge passes through the
-       read multiplexer. Its slack moves by some tens of picoseconds between
-       netlists after changes elsewhere in the engine.
+   * - The small build's ``bist_clk`` slack at ``make synth`` is 375.1 ps,
+       at its 15 percent margin of 375 ps.
+     - The worst path runs from the TAP responder's flush synchronizer through
+       the serve decision and the byte merge of a register write, which
+       passes the read multiplexer. Its slack moves by tens of picoseconds
+       between netlists after changes elsewhere in the engine, and the layout
+       meets timing with 571.91 ps at WC.
    * - The equivalence checks of the netlists do not look for glitches on
        clocks and resets or check clock crossings.
      - The block has several clocks, which the checker handles only with that
@@ -101,10 +79,12 @@ Weaknesses
        proved unbounded.
      - The wait count can pass 64 only from about step 135, so the bound
        reaches a late access only where the requester clock runs at nearly
-       its fastest rate, and it misses the hang listed under failing tests.
-       The unbounded tasks fail in the TAP wiring and did not finish in 30
-       minutes in the APB wiring. The proofs cover clock ratios up to 2 (3
-       for the clock controller).
+       its fastest rate. The unbounded tasks
+       (``make formal-proof-access.apb_progress_unbounded`` and
+       ``make formal-proof-access.tap_progress_unbounded``) take longer than
+       ``make formal`` can wait and stay outside it. The proofs cover clock
+       ratios up to 2 (3 for the clock controller), and wider ratios are
+       exercised by the access link bench only.
    * - A payload cleared by a reset of its requester is seen only by a
        testbench check inside the block.
      - Such a payload would be a read of ID, which changes no register, and the

@@ -163,7 +163,7 @@ runs use the typical-corner cell models without timing.
 Results
 -------
 
-These figures were measured on the RTL of commit 1a97060. Times are in
+These figures were measured on the RTL of commit 2b1a0ab. Times are in
 picoseconds, areas in square micrometres. An insertion delay is given as the
 smallest and the largest over all domains and both edges.
 
@@ -176,13 +176,13 @@ smallest and the largest over all domains and both edges.
      - Target
      - Make target
    * - Cells after synthesis
-     - 11,533
-     - 6,092
+     - 11,057
+     - 5,799
      - at most 12,000 and 6,000
      - ``make synth``
    * - Worst ``bist_clk`` setup slack at synthesis
-     - 611.5
-     - 639.4
+     - 647.8
+     - 375.1
      - at least 375 (15 percent)
      - ``make synth``
    * - Synthesized netlist equivalent to the RTL
@@ -201,18 +201,18 @@ smallest and the largest over all domains and both edges.
      - passed
      - ``make synth-gate-test``
    * - Cells after layout, without fill and tap cells
-     - 13,790
-     - 7,365
+     - 13,185
+     - 6,964
      - none
      - ``make pnr``
    * - Cell area after layout
-     - 1,950.2
-     - 1,046.5
+     - 1,873.7
+     - 985.0
      - none
      - ``make pnr``
    * - Nets routed
-     - 14,503 of 14,503
-     - 7,622 of 7,622
+     - 13,898 of 13,898
+     - 7,221 of 7,221
      - all
      - ``make pnr``
    * - Router DRC violations
@@ -221,33 +221,43 @@ smallest and the largest over all domains and both edges.
      - 0
      - ``make pnr``
    * - Worst setup slack of clocked paths, WC and BC
-     - 577.84 and 798.64
-     - 550.78 and 792.43
+     - 547.01 and 783.88
+     - 571.91 and 800.34
      - not negative
      - ``make pnr``
    * - Worst hold slack of clocked paths, WC and BC
-     - 67.35 and 29.48
-     - 52.28 and 24.24
+     - 64.82 and 28.87
+     - 49.97 and 22.71
+     - not negative
+     - ``make pnr``
+   * - Worst setup and hold slack of every timed path, WC
+     - 81.90 and 64.01
+     - 90.92 and 49.97
+     - not negative
+     - ``make pnr``
+   * - Worst setup and hold slack of every timed path, BC
+     - 142.82 and 21.62
+     - 147.21 and 20.49
      - not negative
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``func_clk``, WC
-     - 90.27 to 120.64
-     - 87.39 to 111.00
+     - 89.01 to 118.10
+     - 86.94 to 109.08
      - within the specification's budget
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``func_clk``, BC
-     - 47.80 to 58.51
-     - 45.59 to 53.67
+     - 46.62 to 57.18
+     - 45.49 to 52.79
      - within the specification's budget
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``bist_clk``, WC
-     - 183.32 to 226.03
-     - 222.88 to 264.40
+     - 188.54 to 233.55
+     - 183.34 to 221.22
      - within the specification's budget
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``bist_clk``, BC
-     - 99.68 to 115.84
-     - 114.27 to 130.39
+     - 103.15 to 120.81
+     - 96.47 to 114.95
      - within the specification's budget
      - ``make pnr``
    * - Routed netlist equivalent to the RTL
@@ -256,18 +266,7 @@ smallest and the largest over all domains and both edges.
      - yes
      - ``make pnr-equiv``
 
-The layout of each build took a few minutes on two cores. The insertion delay
-bounds change the layout. On the same RTL without them, ``make pnr`` gave a
-worst WC setup slack of 639.07 ps (large) and 640.42 ps (small).
-
-The small build misses its cell target. On the RTL of commit a28f446 the
-platform's cells without clock gating gave 6,426 cells, and the half-drive
-gates alone 6,339.
-
-Six more top-level runs passed on the synthesized netlists of commit a28f446,
-started by hand with the command of ``make synth-gate-test``: ``cs_random``
-on both builds, ``reg_write_read``, ``pins_safe`` and ``x_sources`` on the
-small build, and ``engine_reset_pulse`` on the large one. They were not
-repeated on the RTL above. The other tests were not run on the netlists, and
-the routed netlists were not simulated. Timing was not checked at the typical
-corner, and the GDS was not checked by a separate DRC or LVS run.
+The layout of each build took a few minutes on four cores. The top-level
+test ``lbist`` is the only one run on the synthesized netlists of this RTL,
+and the routed netlists were not simulated. Timing was not checked at the
+typical corner, and the GDS was not checked by a separate DRC or LVS run.
