@@ -364,6 +364,7 @@ module tb;
   `include "tb_tests_cs.svh"
   `include "tb_tests_sweep.svh"
   `include "tb_tests_resets.svh"
+  `include "tb_tests_flush.svh"
   `include "tb_tests_race.svh"
   `include "tb_tests_fault.svh"
   `include "tb_tests_cover.svh"
