@@ -9,7 +9,31 @@ reported there, but do not fail it.
 Failing tests
 -------------
 
-None at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test
+     - Reason
+   * - ``reset_in_flush_bound``
+     - A ``bist_rst_n`` pulse that lands early in the flush of another reset
+       delays the first access past the specification's bound for the first
+       access after an engine reset. With 250 MHz ``pclk`` and 400 MHz ``bist_clk``, a
+       pulse within about 10 ns after ``presetn`` rises gave PREADY in cycles
+       32 to 35 of the first transfer, against 31 (14 of 120 points). With
+       50 MHz ``tck`` and 2.5 MHz ``bist_clk``, a pulse within about 2.3
+       ``bist_clk`` periods after the TAP leaves Test-Logic-Reset left the
+       first write PENDING after 22 ``tck`` plus 14 ``bist_clk`` periods in
+       Run-Test/Idle (10 of 51 points). Each access completed later, and the
+       ones after it kept their bounds. The specification gives no bound for
+       one reset that lands in the flush of another, so either it states one
+       or the design meets the engine reset's bound alone.
+   * - ``apb_reset_timeout``
+     - With ``bist_clk`` stopped, an APB transfer started in the first
+       ``pclk`` cycle after ``presetn`` rises ends with PSLVERR in cycle 257.
+       The APB port section allows 256, also while the transfer waits for the
+       engine. A transfer started one or two cycles later, and every transfer
+       after ``bist_rst_n``, ends in cycle 256.
 
 Missed targets
 --------------
@@ -100,6 +124,16 @@ Weaknesses
        reset. Clearing it once request and acknowledge are low, and then
        running the flush, keeps a second short pulse from being lost, which
        could otherwise stop that master for good.
+   * - ``reset_in_flush`` reaches the stranded access of the old responder
+       only in narrow windows.
+     - On the responder before its fix, the APB case with ``presetn`` twice
+       was reached in most runs with ``bist_clk`` at a half or a third of
+       ``pclk``. The APB case with a ``bist_rst_n`` pulse after a power-up
+       reset was reached only with ``bist_clk`` about 1.1 to 1.2 times slower
+       than ``pclk``, pulses under a ``pclk`` period and the random
+       synchronizer latency, in about one run of four. The TAP case needs
+       ``bist_clk`` at least about 30 times slower than ``tck``, because the
+       IR scan after Test-Logic-Reset outlasts the late flush otherwise.
    * - Compressed-scan capture with live pins is not tested.
      - The tests load CLAMP so that ``core_in`` stays 0, which the model
        assumes.
