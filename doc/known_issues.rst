@@ -124,16 +124,20 @@ Weaknesses
        reset. Clearing it once request and acknowledge are low, and then
        running the flush, keeps a second short pulse from being lost, which
        could otherwise stop that master for good.
-   * - ``reset_in_flush`` reaches the stranded access of the old responder
-       only in narrow windows.
-     - On the responder before its fix, the APB case with ``presetn`` twice
-       was reached in most runs with ``bist_clk`` at a half or a third of
-       ``pclk``. The APB case with a ``bist_rst_n`` pulse after a power-up
-       reset was reached only with ``bist_clk`` about 1.1 to 1.2 times slower
-       than ``pclk``, pulses under a ``pclk`` period and the random
-       synchronizer latency, in about one run of four. The TAP case needs
-       ``bist_clk`` at least about 30 times slower than ``tck``, because the
-       IR scan after Test-Logic-Reset outlasts the late flush otherwise.
+   * - ``reset_in_flush`` reaches the stranded access of the responder
+       without its late-flush hold only in narrow windows.
+     - Against that responder, the APB case with ``presetn`` twice failed one
+       of the four runs of ``make test`` that sweep it in the four-state
+       simulator, and three of the four in Verilator, where only the small
+       build was run. The APB case with a
+       ``bist_rst_n`` pulse after a power-up reset needs ``bist_clk`` about
+       1.1 to 1.2 times slower than ``pclk``, pulses shorter than a ``pclk``
+       period and the random synchronizer latency, and failed one of its two
+       runs. The TAP case needs ``bist_clk`` about 30 or more times slower
+       than ``tck``, because the IR scan after Test-Logic-Reset otherwise
+       outlasts the late flush, and failed both of its runs. The runs with
+       ``bist_clk`` at a half and a third of the master's clock did not reach
+       it for the TAP.
    * - Compressed-scan capture with live pins is not tested.
      - The tests load CLAMP so that ``core_in`` stays 0, which the model
        assumes.
