@@ -111,8 +111,9 @@ module clb_apb_port
         waiting <= 1'b1;
       end
 
+      // A setup phase lost to the last cycle of reset has already counted.
       if (begin_transfer) begin
-        cycle <= FIRST_ACCESS_CYCLE;
+        cycle <= penable ? FIRST_ACCESS_CYCLE + 1'b1 : FIRST_ACCESS_CYCLE;
       end else if (waiting) begin
         cycle <= cycle + 1'b1;
       end
