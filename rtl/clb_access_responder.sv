@@ -54,9 +54,13 @@ module clb_access_responder
   assign flush_clear = flush_sync && fresh && !armed && !ack;
   assign flush_ack = flush_pending;
 
-  always_ff @(posedge clk or posedge flush_req) begin
+  // The flush request wins over the engine reset, so a flush still asked for
+  // is never lost.
+  always_ff @(posedge clk or posedge flush_req or negedge rst_n) begin
     if (flush_req) begin
       flush_pending <= 1'b1;
+    end else if (!rst_n) begin
+      flush_pending <= 1'b0;
     end else if (flush_clear) begin
       flush_pending <= 1'b0;
     end
