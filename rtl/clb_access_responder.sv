@@ -129,7 +129,7 @@ module clb_access_responder
     end
   end
 
-  assign valid         = armed && req_sync && !ack && !flush_sync;
+  assign valid         = armed && req_sync && !ack;
   assign valid_payload = payload;
 
 `ifndef SYNTHESIS
