@@ -212,8 +212,9 @@ is the one engine flop that a master's reset reaches, and the responder reads
 it only through a synchronizer. While the responder sees it set, it clears its
 request, acknowledge and armed state. The requester drops the flush request
 once it sees the flag set, and the responder clears the flag after its own
-state. The engine reset clears the flag too, unless the flush request is
-high. Because the request itself sets the flag, a clear flag seen by the
+state. The engine reset leaves the flag as it is, and a reset of the
+requester sets it through the flush request, which is what defines it at
+power-up. Because the request itself sets the flag, a clear flag seen by the
 requester after raising the request always follows a flush that began after
 it, even when an earlier flush request was cut short by a reset. For the
 synchronizer's depth after each clear the responder decides nothing on the

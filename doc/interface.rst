@@ -918,7 +918,8 @@ engine-reset flag, and issues nothing before the flush has closed:
    access request.
 #. The requester drops the flush request once it sees the flag set. The
    responder clears the flag after it has cleared its own state.
-   ``bist_rst_n`` also clears it, unless the flush request is high.
+   ``bist_rst_n`` leaves the flag as it is, so a flush asked for while the
+   engine is in reset is carried out after it.
 #. The flush has closed when the requester sees the flag clear. Because the
    request itself sets the flag, a clear flag seen after the request always
    follows a flush that began after it.

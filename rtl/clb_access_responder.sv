@@ -54,13 +54,12 @@ module clb_access_responder
   assign flush_clear = flush_sync && fresh && !armed && !ack;
   assign flush_ack = flush_pending;
 
-  // The flush request wins over the engine reset, so a flush still asked for
-  // is never lost.
-  always_ff @(posedge clk or posedge flush_req or negedge rst_n) begin
+  // A reset of the requester raises the flush request and so sets the flag.
+  // The engine reset leaves it alone, because a flush asked for while the
+  // engine was in reset must still be carried out.
+  always_ff @(posedge clk or posedge flush_req) begin
     if (flush_req) begin
       flush_pending <= 1'b1;
-    end else if (!rst_n) begin
-      flush_pending <= 1'b0;
     end else if (flush_clear) begin
       flush_pending <= 1'b0;
     end

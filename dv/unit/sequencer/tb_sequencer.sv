@@ -745,8 +745,9 @@ module tb_sequencer;
   logic                                 apb_req = 1'b0;
   access_req_t                          tap_payload = '0;
   access_req_t                          apb_payload = '0;
-  logic                                 tap_flush_req = 1'b0;
-  logic                                 apb_flush_req = 1'b0;
+  // both stand-in requesters start in reset, which raises their flush requests
+  logic                                 tap_flush_req = 1'b1;
+  logic                                 apb_flush_req = 1'b1;
   logic                                 tap_ack;
   logic                                 tap_armed;
   logic                                 tap_flush_ack;
