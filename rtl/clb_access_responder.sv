@@ -67,7 +67,7 @@ module clb_access_responder
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      blank_count <= ($clog2(BLANK_CYCLES + 1))'(BLANK_CYCLES);
+      blank_count <= '0;
     end else if (flush_clear) begin
       blank_count <= ($clog2(BLANK_CYCLES + 1))'(BLANK_CYCLES);
     end else if (!fresh) begin

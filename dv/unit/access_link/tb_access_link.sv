@@ -1,4 +1,7 @@
-module tb_access_link;
+module tb_access_link #(
+    parameter bit RAW_REQUESTER_RESET = 1'b0,
+    parameter bit PAYLOAD_HELD        = 1'b1
+);
 
   import clb_pkg::*;
 
@@ -15,6 +18,7 @@ module tb_access_link;
   int unsigned trace_to = 0;
   bit          requester_resets = 1'b1;
   bit          engine_resets = 1'b1;
+  bit          soft_resets = 1'b0;
 
   logic        step_clk = 1'b0;
   logic        requester_tick;
@@ -30,8 +34,8 @@ module tb_access_link;
   logic        engine_refuse;
 
   clb_formal_access #(
-      .RAW_REQUESTER_RESET(1'b0),
-      .PAYLOAD_HELD       (1'b1),
+      .RAW_REQUESTER_RESET(RAW_REQUESTER_RESET),
+      .PAYLOAD_HELD       (PAYLOAD_HELD),
       .FREE_BITS          (4),
       .MAX_HALF_PERIOD    (24),
       .PROGRESS_LIMIT     (4000)
@@ -186,7 +190,7 @@ module tb_access_link;
     engine_tick                      <= ($urandom % engine_rate) == 0;
     requester_rst_in_n               <= !requester_resets || ($urandom % reset_rate) != 0;
     bist_rst_in_n                    <= !engine_resets || ($urandom % reset_rate) != 0;
-    soft_reset_in                    <= 1'b0;
+    soft_reset_in                    <= soft_resets && ($urandom % reset_rate) == 0;
     start                            <= ($urandom % 2) == 0;
     start_fields                     <= {$urandom, $urandom};
     start_fields.wdata[ID_WIDTH-1:0] <= next_id;
@@ -203,6 +207,7 @@ module tb_access_link;
     void'($value$plusargs("trace_to=%d", trace_to));
     if ($test$plusargs("no_requester_reset")) requester_resets = 1'b0;
     if ($test$plusargs("no_engine_reset")) engine_resets = 1'b0;
+    soft_resets = RAW_REQUESTER_RESET && requester_resets;
     repeat (STEPS) begin
       if (step % EPOCH == 0) begin
         requester_rate = 1 << ($urandom % 5);

@@ -1,0 +1,149 @@
+`timescale 1ps / 1ps
+
+module tb_access_first;
+
+  import clb_pkg::*;
+
+  int unsigned requester_period = 2000;
+  int unsigned engine_period = 20000;
+  int unsigned resets = 200;
+  int unsigned errors = 0;
+  longint      worst = 0;
+
+  logic        pclk = 1'b0;
+  logic        bist_clk = 1'b0;
+  logic        presetn = 1'b0;
+  logic        bist_rst_n = 1'b0;
+  logic        synchronized_rst_n;
+  logic        requester_rst_n;
+  bit          test_logic_reset;
+  logic        engine_rst_n;
+
+  logic        start;
+  access_req_t start_payload;
+  logic        pending;
+  logic        engine_in_reset;
+  logic        done;
+  access_rsp_t done_rsp;
+  logic        engine_req;
+  access_req_t engine_payload;
+  logic        engine_flush_req;
+  logic        engine_ack;
+  logic        engine_armed;
+  logic        engine_flush_ack;
+  logic        engine_toggle;
+  access_rsp_t engine_rsp;
+  logic        valid;
+  access_req_t valid_payload;
+
+  always #(requester_period / 2) pclk = !pclk;
+
+  initial begin
+    #($urandom % engine_period);
+    forever #(engine_period / 2) bist_clk = !bist_clk;
+  end
+
+  clb_reset_sync u_requester_reset_sync (
+      .clk      (pclk),
+      .rst_n_in (presetn),
+      .rst_n_out(synchronized_rst_n)
+  );
+
+  assign requester_rst_n = test_logic_reset ? presetn : synchronized_rst_n;
+
+  clb_reset_sync u_engine_reset_sync (
+      .clk      (bist_clk),
+      .rst_n_in (bist_rst_n),
+      .rst_n_out(engine_rst_n)
+  );
+
+  assign start = 1'b1;
+  assign start_payload = '{write: 1'b0, addr: '0, wdata: '0, wstrb: '0};
+
+  clb_access_requester #(
+      .PAYLOAD_HELD(1'b1)
+  ) u_requester (
+      .clk             (pclk),
+      .rst_n           (requester_rst_n),
+      .bist_rst_n      (bist_rst_n),
+      .start           (start),
+      .start_payload   (start_payload),
+      .abandon         (1'b0),
+      .pending         (pending),
+      .engine_in_reset (engine_in_reset),
+      .done            (done),
+      .done_rsp        (done_rsp),
+      .engine_req      (engine_req),
+      .engine_payload  (engine_payload),
+      .engine_flush_req(engine_flush_req),
+      .engine_ack      (engine_ack),
+      .engine_armed    (engine_armed),
+      .engine_flush_ack(engine_flush_ack),
+      .engine_toggle   (engine_toggle),
+      .engine_rsp      (engine_rsp)
+  );
+
+  clb_access_responder u_responder (
+      .clk          (bist_clk),
+      .rst_n        (engine_rst_n),
+      .req          (engine_req),
+      .payload      (engine_payload),
+      .flush_req    (engine_flush_req),
+      .ack          (engine_ack),
+      .armed        (engine_armed),
+      .flush_ack    (engine_flush_ack),
+      .serve_toggle (engine_toggle),
+      .rsp          (engine_rsp),
+      .valid        (valid),
+      .valid_payload(valid_payload),
+      .serve        (valid),
+      .serve_rsp    ('0)
+  );
+
+  // first request after each short reset pulse
+  // The bounds are the specification's, 11 A + 8 B from the rise of presetn,
+  // 10 A + 8 B from the edge that leaves Test-Logic-Reset and 19 A + 8 B from
+  // the rise of bist_rst_n.
+  initial begin
+    longint bound;
+    longint released;
+    longint latency;
+    bit     engine_reset;
+
+    void'($value$plusargs("requester_period=%d", requester_period));
+    void'($value$plusargs("engine_period=%d", engine_period));
+    void'($value$plusargs("resets=%d", resets));
+    engine_reset = $test$plusargs("engine_reset");
+    test_logic_reset = $test$plusargs("test_logic_reset");
+    bound = (engine_reset ? 19 : test_logic_reset ? 10 : 11) * longint'(requester_period) +
+        8 * longint'(engine_period);
+
+    #(4 * engine_period);
+    presetn    = 1'b1;
+    bist_rst_n = 1'b1;
+    repeat (resets) begin
+      #(20 * (engine_period + requester_period) + $urandom % engine_period);
+      if (engine_reset) bist_rst_n = 1'b0;
+      else presetn = 1'b0;
+      #(1 + $urandom % (requester_period / 2));
+      if (test_logic_reset) @(posedge pclk) #1;
+      presetn    = 1'b1;
+      bist_rst_n = 1'b1;
+      released = $time;
+      @(posedge engine_req);
+      latency = $time - released;
+      if (latency > worst) worst = latency;
+      if (latency > bound) begin
+        errors++;
+        if (errors < 5)
+          $error("first request %0d ps after the reset, bound %0d ps", latency, bound);
+      end
+    end
+
+    $display("worst first request %0d ps, bound %0d ps", worst, bound);
+    if (errors != 0) $fatal(1, "TEST FAILED access_first: %0d of %0d late", errors, resets);
+    $display("TEST PASSED access_first");
+    $finish;
+  end
+
+endmodule
