@@ -1,7 +1,7 @@
 include tools/tools.mk
 
 BUILDS := large small
-UNITS := sequencer clock_controller access_link
+UNITS := sequencer clock_controller access_link access_first
 BUILD_DIR := build
 NPROC := $(shell nproc)
 TEST_TIMEOUT ?= 600
@@ -97,6 +97,8 @@ unit_list = $(firstword $(wildcard dv/unit/$(1)/*.f) dv/unit/$(1)/missing.f)
 unit_top = tb_$(1)
 # the access link bench runs with frequent requester resets and the random synchronizer delay
 UNIT_ARGS_access_link := +clb_sync_random +reset_rate=40 +no_engine_reset
+# the first-request bench times each reset with the requester ten times as fast as bist_clk
+UNIT_ARGS_access_first := +clb_sync_random
 
 unit_sim = $(call sim_unit,$(call unit_list,$(1)),$(call unit_top,$(1)),$(UNIT_ARGS_$(1)))
 unit_verilator = mkdir -p $(VERILATOR_DIR) && verilator $(VERILATOR_SIM_FLAGS) \

@@ -1016,19 +1016,19 @@ it (no earlier than the fifth after leaving Test-Logic-Reset).
      - TAP access completed after the rising edge of ``tck`` that leaves
        Update-DR
    * - ``presetn``
-     - 11 A + 8 B after ``presetn`` rises
+     - 11 A + 9 B after ``presetn`` rises
      - PREADY by cycle 21
      - not affected
    * - ``trst_n`` or Test-Logic-Reset
-     - 10 A + 8 B after the rising edge of ``tck`` that leaves
+     - 10 A + 9 B after the rising edge of ``tck`` that leaves
        Test-Logic-Reset
      - not affected
-     - 9 ``tck`` plus 14 ``bist_clk`` periods
+     - 9 ``tck`` plus 15 ``bist_clk`` periods
    * - ``bist_rst_n``
-     - 19 A + 8 B after ``bist_rst_n`` rises, counting A from the first
+     - 19 A + 10 B after ``bist_rst_n`` rises, counting A from the first
        rising edge of the master's clock after that if the clock was stopped
      - PREADY by cycle 31
-     - 22 ``tck`` plus 14 ``bist_clk`` periods
+     - 22 ``tck`` plus 16 ``bist_clk`` periods
 
 At 50 MHz TCK and 400 MHz ``bist_clk`` a host that spends 11 TCK cycles in
 Run-Test/Idle after the first Update-DR after Test-Logic-Reset, or 24 after

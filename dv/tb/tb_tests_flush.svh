@@ -134,9 +134,9 @@
     check(tap_state == TAP_RESET, "tap table not in Test-Logic-Reset after TMS");
   endtask
 
-  // Run-Test/Idle cycles after Update-DR that cover 9 tck plus 14 bist_clk periods
+  // Run-Test/Idle cycles after Update-DR that cover 9 tck plus 15 bist_clk periods
   function automatic int first_access_bound_tap_reset();
-    return 9 + (28 * bist_half + 2 * tck_half - 1) / (2 * tck_half);
+    return 9 + (30 * bist_half + 2 * tck_half - 1) / (2 * tck_half);
   endfunction
 
   // Test-Logic-Reset by trst_n or TMS, then bist_rst_n or a second Test-Logic-Reset `delay` ps

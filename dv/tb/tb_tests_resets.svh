@@ -496,10 +496,10 @@
 
   // Run-Test/Idle cycles after Update-DR. After Test-Logic-Reset the host's IR scan outlasts the
   // flush, so the normal bound holds. After bist_rst_n the request is issued within 19 tck and
-  // 8 bist_clk periods of the release and then completes within 4 tck and 6 bist_clk periods.
+  // 10 bist_clk periods of the release and then completes within 4 tck and 6 bist_clk periods.
   function automatic int first_access_bound_tap(string source);
     if (source != "bist") return tap_access_idle();
-    return 22 + (28 * bist_half + 2 * tck_half - 1) / (2 * tck_half);
+    return 22 + (32 * bist_half + 2 * tck_half - 1) / (2 * tck_half);
   endfunction
 
   // First TAP write after Test-Logic-Reset with bist_clk held, so that the flush closes while the

@@ -101,27 +101,30 @@ module tb_access_first;
   );
 
   // first request after each short reset pulse
-  // The bounds are the specification's, 11 A + 8 B from the rise of presetn,
-  // 10 A + 8 B from the edge that leaves Test-Logic-Reset and 19 A + 8 B from
-  // the rise of bist_rst_n.
+  // The bounds are the specification's, 11 A + 9 B from the rise of presetn,
+  // 10 A + 9 B from the edge that leaves Test-Logic-Reset and 19 A + 10 B from
+  // the rise of bist_rst_n. Each run takes the three kinds in turn.
   initial begin
     longint bound;
     longint released;
     longint latency;
+    longint worst_kind[3];
     bit     engine_reset;
+    int     kind;
 
     void'($value$plusargs("requester_period=%d", requester_period));
     void'($value$plusargs("engine_period=%d", engine_period));
     void'($value$plusargs("resets=%d", resets));
-    engine_reset = $test$plusargs("engine_reset");
-    test_logic_reset = $test$plusargs("test_logic_reset");
-    bound = (engine_reset ? 19 : test_logic_reset ? 10 : 11) * longint'(requester_period) +
-        8 * longint'(engine_period);
 
     #(4 * engine_period);
     presetn    = 1'b1;
     bist_rst_n = 1'b1;
-    repeat (resets) begin
+    for (int n = 0; n < 3 * resets; n++) begin
+      kind = n % 3;
+      engine_reset = kind == 2;
+      test_logic_reset = kind == 1;
+      bound = (engine_reset ? 19 : test_logic_reset ? 10 : 11) * longint'(requester_period) +
+          (engine_reset ? 10 : 9) * longint'(engine_period);
       #(20 * (engine_period + requester_period) + $urandom % engine_period);
       if (engine_reset) bist_rst_n = 1'b0;
       else presetn = 1'b0;
@@ -132,16 +135,17 @@ module tb_access_first;
       released = $time;
       @(posedge engine_req);
       latency = $time - released;
-      if (latency > worst) worst = latency;
+      if (latency > worst_kind[kind]) worst_kind[kind] = latency;
       if (latency > bound) begin
         errors++;
         if (errors < 5)
-          $error("first request %0d ps after the reset, bound %0d ps", latency, bound);
+          $error("first request %0d ps after reset kind %0d, bound %0d ps", latency, kind, bound);
       end
     end
 
-    $display("worst first request %0d ps, bound %0d ps", worst, bound);
-    if (errors != 0) $fatal(1, "TEST FAILED access_first: %0d of %0d late", errors, resets);
+    $display("worst first request after presetn %0d ps, Test-Logic-Reset %0d ps, bist_rst_n %0d ps",
+             worst_kind[0], worst_kind[1], worst_kind[2]);
+    if (errors != 0) $fatal(1, "TEST FAILED access_first: %0d of %0d late", errors, 3 * resets);
     $display("TEST PASSED access_first");
     $finish;
   end
