@@ -150,10 +150,19 @@ Clock domain crossings
      - ``tck``, ``pclk``
      - ``bist_clk``
      - request through ``clb_sync`` (reset high), payload held stable
-   * - acknowledge, armed, response
+   * - acknowledge, response
      - ``bist_clk``
      - ``tck``, ``pclk``
      - ``clb_sync`` (acknowledge resets busy), response held stable
+   * - flush request
+     - ``tck``, ``pclk``
+     - ``bist_clk``
+     - asynchronous set of the flush flag, then ``clb_sync``
+   * - flush flag with armed
+     - ``bist_clk``
+     - ``tck``, ``pclk``
+     - one two-bit ``clb_sync`` (flag resets set), armed cleared before the
+       flag
    * - engine-reset flag
      - ``bist_rst_n``
      - ``tck``, ``pclk``

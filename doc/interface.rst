@@ -880,7 +880,7 @@ Reset reach
 ~~~~~~~~~~~
 
 A reset clears asynchronously only the flops of its own domain. It reaches the
-other domains through one synchronized signal.
+other domains through one flop each, which is read through a synchronizer.
 
 .. list-table::
    :header-rows: 1
@@ -889,17 +889,21 @@ other domains through one synchronized signal.
      - Flops it clears or sets
      - Seen by the engine or the requesters as
    * - ``presetn``
-     - the APB port and its requester, through the port's reset synchronizer
-     - the APB flush request, which the reset raises
+     - the APB port and its requester, through the port's reset synchronizer,
+       and the APB flush flag in the engine (set, through the flush request)
+     - the APB flush flag, read through a synchronizer
    * - ``trst_n`` and Test-Logic-Reset
-     - the TAP controller, instruction and data registers and the TAP requester
-     - the TAP flush request, which the reset raises
+     - the TAP controller, instruction and data registers and the TAP
+       requester, and the TAP flush flag in the engine (set, through the
+       flush request)
+     - the TAP flush flag, read through a synchronizer
    * - ``bist_rst_n``
-     - every engine flop through the engine reset synchronizer, and the
-       engine-reset flag of each requester (set)
+     - every engine flop except the two flush flags, through the engine reset
+       synchronizer, and the engine-reset flag of each requester (set)
      - the engine-reset flag, read through a synchronizer
 
-``presetn``, ``trst_n`` and Test-Logic-Reset clear no engine flop, so a write is
+``presetn``, ``trst_n`` and Test-Logic-Reset clear no engine flop and set only
+their own flush flag, which nothing but its synchronizer reads, so a write is
 applied to every bit of its register in one ``bist_clk`` cycle or not at all.
 The engine-reset flag is the only requester flop that ``bist_rst_n`` reaches.
 
