@@ -496,3 +496,35 @@ started the second change is listed first.
        synchronizer delay. The proofs keep their bound, which the known-issues
        list gives.
      - ``unit/access_link``
+   * - R5-1
+     - With the flush flag, the first request after a short ``presetn`` or
+       after leaving Test-Logic-Reset came later than 11 A + 8 B and
+       10 A + 8 B when the master's clock is much faster than ``bist_clk`` and
+       a synchronizer takes its third cycle (362.5 ns against 331 ns with
+       A = 1 ns and B = 40 ns). The flush before the change gave the same.
+     - low
+     - The specification's bounds are 11 A + 9 B and 10 A + 9 B, and the TAP
+       completes within 9 ``tck`` plus 15 ``bist_clk`` periods.
+     - ``unit/access_first``, ``reset_first_access``, ``reset_in_flush``
+   * - R5-2
+     - The first request after a short ``bist_rst_n`` missed 19 A + 8 B with a
+       slow ``bist_clk`` (403 ns against 339 ns with A = 1 ns and B = 40 ns),
+       partly because the blanking count started at three after the reset.
+     - medium
+     - The blanking count starts at zero after the engine reset, and the
+       bounds are 19 A + 10 B and 22 ``tck`` plus 16 ``bist_clk`` periods.
+     - ``unit/access_first``, ``reset_first_access``
+   * - R5-3
+     - The specification's reset reach and the crossing table did not name the
+       flush flag, an engine flop that a master's reset sets and
+       ``bist_rst_n`` leaves alone.
+     - low
+     - Both now give it.
+     - none (document)
+   * - IM-4
+     - An APB transfer whose setup phase falls in the last cycle of
+       ``presetn`` while ``bist_clk`` is stopped ended with PSLVERR in cycle
+       257, one late, because its timer started in the access phase.
+     - low
+     - The timer counts a setup phase lost to the reset.
+     - ``apb_reset_timeout``
