@@ -340,9 +340,18 @@ exactly once and return its own response. With both sides idle and every
 synchronizer settled, the requester's expected serve toggle must equal the
 responder's. ``+no_requester_reset`` and ``+no_engine_reset`` turn off the
 random resets of either side, ``+reset_rate`` sets how often they come, and
-``+trace_from`` and ``+trace_to`` print a window of steps. ``make test`` runs
-the bench with ``+clb_sync_random +reset_rate=40 +no_engine_reset``
-(``UNIT_ARGS_access_link`` in the ``Makefile``).
+``+trace_from`` and ``+trace_to`` print a window of steps. The parameters
+``RAW_REQUESTER_RESET`` and ``PAYLOAD_HELD`` give the TAP wiring, with
+Test-Logic-Reset pulses among the requester resets. ``make test`` runs the
+bench in the APB wiring with ``+clb_sync_random +reset_rate=40
++no_engine_reset`` (``UNIT_ARGS_access_link`` in the ``Makefile``).
+
+``dv/unit/access_first/tb_access_first.sv`` times the first request after 600
+short reset pulses, taking ``presetn``, Test-Logic-Reset and ``bist_rst_n`` in
+turn, against the bounds of the specification's table of the first access
+after a reset (11 A + 9 B, 10 A + 9 B and 19 A + 10 B). ``+requester_period``
+and ``+engine_period`` set A and B. ``make test`` runs it with A = 2 ns,
+B = 20 ns and ``+clb_sync_random``.
 
 Tests
 -----
@@ -443,7 +452,7 @@ The sweep tests print how often each outcome of their sweep occurred.
        ``bist_rst_n``, 8 times at random ``bist_clk`` phases. A TAP write
        after Test-Logic-Reset by ``trst_n`` or TMS within 4 ``tck`` and 6
        ``bist_clk`` periods, and after ``bist_rst_n`` from Pause-DR within 22
-       ``tck`` and 14 ``bist_clk`` periods. The first TAP write is checked on
+       ``tck`` and 16 ``bist_clk`` periods. The first TAP write is checked on
        every trial, also when the next scan finds it PENDING or IGNORED. It
        must not end with ERROR and must be applied with its own payload. After
        Test-Logic-Reset, writes with the flush held past the next scan apply
@@ -749,6 +758,27 @@ The sweep tests print how often each outcome of their sweep occurred.
    * - ``unit/access_link``
      - The access link unit testbench
      - AF-1, R4-1, R4-3
+   * - ``unit/access_first``
+     - The first-request unit testbench
+     - DR-15, R5-1, R5-2
+   * - ``reset_in_flush``
+     - ``presetn`` (APB) or Test-Logic-Reset by ``trst_n`` or TMS (TAP), then
+       a short ``bist_rst_n`` pulse or a second reset of that master swept over
+       the flush (``+second``, ``+start``, ``+window``, ``+step``,
+       ``+power_up``), with ``bist_clk`` at ``+ratio`` percent of the master's
+       period. An access at once and a few more, including a partial-strobe
+       write and a write to ID. No PSLVERR, PREADY by cycle 256, TAP status OK
+       within 9 ``tck`` and 15 ``bist_clk`` periods of the last reset (for a
+       ``bist_rst_n`` pulse in the flush of Test-Logic-Reset, the two bounds
+       added), reads equal to the model, nothing applied late or twice
+     - reset alone, DR-15, IM-2, AF-1
+   * - ``reset_in_flush_bound``
+     - The same sweep against the bound of the last reset alone
+     - DR-15 (known failure)
+   * - ``apb_reset_timeout``
+     - ``bist_clk`` stopped, ``presetn`` or ``bist_rst_n``, then transfers from
+       the first ``pclk`` cycle after. Each ends with PSLVERR by cycle 256
+     - APB port, reset alone, IM-4
 
 The compressed-scan tests act as the tester. A load drives ``scan_en`` high
 for I + S cycles with one channel word per cycle, and the unload of shift s is
@@ -1420,8 +1450,8 @@ run and are reported but do not fail ``make test``.
      - Runs
    * - ``make test``
      - Every line of both test lists in both simulators, the unit testbenches
-       (``sequencer``, ``clock_controller`` and ``access_link``) in both
-       simulators, and the independent checks
+       (``sequencer``, ``clock_controller``, ``access_link`` and
+       ``access_first``) in both simulators, and the independent checks
    * - ``make test ONLY='^lbist/small/'``
      - The matching runs only
    * - ``make coverage``
