@@ -9,31 +9,7 @@ reported there, but do not fail it.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Test
-     - Reason
-   * - ``reset_in_flush_bound``
-     - A ``bist_rst_n`` pulse that lands early in the flush of another reset
-       delays the first access past the specification's bound for the first
-       access after an engine reset. With 250 MHz ``pclk`` and 400 MHz ``bist_clk``, a
-       pulse within about 10 ns after ``presetn`` rises gave PREADY in cycles
-       32 to 35 of the first transfer, against 31 (14 of 120 points). With
-       50 MHz ``tck`` and 2.5 MHz ``bist_clk``, a pulse within about 2.3
-       ``bist_clk`` periods after the TAP leaves Test-Logic-Reset left the
-       first write PENDING after 22 ``tck`` plus 14 ``bist_clk`` periods in
-       Run-Test/Idle (10 of 51 points). Each access completed later, and the
-       ones after it kept their bounds. The specification gives no bound for
-       one reset that lands in the flush of another, so either it states one
-       or the design meets the engine reset's bound alone.
-   * - ``apb_reset_timeout``
-     - With ``bist_clk`` stopped, an APB transfer started in the first
-       ``pclk`` cycle after ``presetn`` rises ends with PSLVERR in cycle 257.
-       The APB port section allows 256, also while the transfer waits for the
-       engine. A transfer started one or two cycles later, and every transfer
-       after ``bist_rst_n``, ends in cycle 256.
+None at present.
 
 Missed targets
 --------------
@@ -49,13 +25,6 @@ Weaknesses
 
    * - Weakness
      - Reason or consequence
-   * - The small build's ``bist_clk`` slack at ``make synth`` is 375.1 ps,
-       at its 15 percent margin of 375 ps.
-     - The worst path runs from the TAP responder's flush synchronizer through
-       the serve decision and the byte merge of a register write, which
-       passes the read multiplexer. Its slack moves by tens of picoseconds
-       between netlists after changes elsewhere in the engine, and the layout
-       meets timing with 571.91 ps at WC.
    * - The equivalence checks of the netlists do not look for glitches on
        clocks and resets or check clock crossings.
      - The block has several clocks, which the checker handles only with that
