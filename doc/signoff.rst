@@ -163,7 +163,7 @@ runs use the typical-corner cell models without timing.
 Results
 -------
 
-These figures were measured on the RTL of commit 2b1a0ab. Times are in
+These figures were measured on the RTL of commit fdd20a3. Times are in
 picoseconds, areas in square micrometres. An insertion delay is given as the
 smallest and the largest over all domains and both edges.
 
@@ -176,13 +176,13 @@ smallest and the largest over all domains and both edges.
      - Target
      - Make target
    * - Cells after synthesis
-     - 11,057
-     - 5,799
+     - 11,117
+     - 5,768
      - at most 12,000 and 6,000
      - ``make synth``
    * - Worst ``bist_clk`` setup slack at synthesis
-     - 647.8
-     - 375.1
+     - 483.0
+     - 669.5
      - at least 375 (15 percent)
      - ``make synth``
    * - Synthesized netlist equivalent to the RTL
@@ -201,18 +201,18 @@ smallest and the largest over all domains and both edges.
      - passed
      - ``make synth-gate-test``
    * - Cells after layout, without fill and tap cells
-     - 13,185
-     - 6,964
+     - 13,286
+     - 6,969
      - none
      - ``make pnr``
    * - Cell area after layout
-     - 1,873.7
-     - 985.0
+     - 1,874.2
+     - 984.4
      - none
      - ``make pnr``
    * - Nets routed
-     - 13,898 of 13,898
-     - 7,221 of 7,221
+     - 14,000 of 14,000
+     - 7,227 of 7,227
      - all
      - ``make pnr``
    * - Router DRC violations
@@ -221,43 +221,43 @@ smallest and the largest over all domains and both edges.
      - 0
      - ``make pnr``
    * - Worst setup slack of clocked paths, WC and BC
-     - 547.01 and 783.88
-     - 571.91 and 800.34
+     - 562.20 and 790.53
+     - 595.80 and 810.04
      - not negative
      - ``make pnr``
    * - Worst hold slack of clocked paths, WC and BC
-     - 64.82 and 28.87
-     - 49.97 and 22.71
+     - 58.66 and 28.16
+     - 50.50 and 22.98
      - not negative
      - ``make pnr``
    * - Worst setup and hold slack of every timed path, WC
-     - 81.90 and 64.01
-     - 90.92 and 49.97
+     - 77.13 and 58.66
+     - 89.12 and 50.50
      - not negative
      - ``make pnr``
    * - Worst setup and hold slack of every timed path, BC
-     - 142.82 and 21.62
-     - 147.21 and 20.49
+     - 140.35 and 22.18
+     - 146.26 and 21.89
      - not negative
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``func_clk``, WC
-     - 89.01 to 118.10
-     - 86.94 to 109.08
+     - 89.76 to 122.87
+     - 89.57 to 110.88
      - within the specification's budget
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``func_clk``, BC
-     - 46.62 to 57.18
-     - 45.49 to 52.79
+     - 47.18 to 59.65
+     - 46.89 to 53.74
      - within the specification's budget
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``bist_clk``, WC
-     - 188.54 to 233.55
-     - 183.34 to 221.22
+     - 176.25 to 220.36
+     - 183.13 to 222.59
      - within the specification's budget
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``bist_clk``, BC
-     - 103.15 to 120.81
-     - 96.47 to 114.95
+     - 94.83 to 111.08
+     - 97.89 to 115.99
      - within the specification's budget
      - ``make pnr``
    * - Routed netlist equivalent to the RTL
