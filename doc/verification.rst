@@ -1482,7 +1482,7 @@ Results
      - Make target
    * - Line and branch coverage of ``rtl/``, both builds merged
      - at least 90 percent
-     - 97.8 percent of 1,044 lines, 97.8 percent of 1,250 branches
+     - 97.8 percent of 1,056 lines, 97.9 percent of 1,266 branches
      - ``make coverage``
    * - Cover point bins
      - every bin in each build
@@ -1492,7 +1492,12 @@ Results
      - at most 2 survivors
      - 29 killed, 1 proved equivalent (m08)
      - ``make mutants``
+   * - Hand-chosen faults
+     - every one killed
+     - h01 and h02 killed
+     - ``make mutants``
    * - Formal proofs
      - every task passes
-     - every task passes
+     - every task of ``make formal`` passes, seven access properties
+       unbounded and ``progress_bounded`` to 144 steps
      - ``make formal``
