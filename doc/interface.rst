@@ -1038,6 +1038,100 @@ At 50 MHz TCK and 400 MHz ``bist_clk`` a host that spends 11 TCK cycles in
 Run-Test/Idle after the first Update-DR after Test-Logic-Reset, or 24 after
 ``bist_rst_n``, finds the access completed.
 
+Crossing path delays
+~~~~~~~~~~~~~~~~~~~~
+
+Every path from a flop of one clock domain to the first flop of another has a
+maximum delay, counted from the clock pin of the launching flop to the data,
+set or clear pin at the end, with the latency of both clocks left out. A path
+that ends at an output port counts the port's output delay as well. The
+bounds hold at both the WC and the BC corner and take the target periods of
+`Clocks and resets`_. No minimum delay is given, because no edge of one clock
+is tied to an edge of another.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Crossing
+     - Bound (ps)
+     - Argument
+   * - Access request, requester to the responder's request synchronizer
+     - 1,250
+     - A level that reaches the first flop of a synchronizer within one period
+       of its clock, less the setup time, is seen at the second or third edge
+       after it changes. That is the latency of the simulation model, on which
+       the bounds of `First access after a reset`_ rest. Half a ``bist_clk``
+       period leaves the other half as margin.
+   * - Payload (write bit, address, data, strobes), payload register to every
+       engine flop that decodes, checks or stores it
+     - 2,500
+     - The payload is loaded at the edge that raises the request, and the
+       engine first uses it at the ``bist_clk`` edge after the output of the
+       request synchronizer rises. That edge comes two ``bist_clk`` periods
+       (5,000 ps) or more after the request reaches the synchronizer, so the
+       payload settles with one period to spare.
+   * - Flush request, to the set of the engine's flush flag and through the
+       flag to the responder's flush synchronizer
+     - 1,250
+     - The set acts asynchronously and the flag is read only through
+       synchronizers, so no order depends on this delay. Its release and the
+       path on to the synchronizer are bounded as a synchronizer input.
+   * - Acknowledge and serve toggle, responder to the requester's
+       synchronizers
+     - 625
+     - Far inside one ``tck`` or ``pclk`` period, so each synchronizer keeps
+       the latency of the simulation model.
+   * - Flush flag and armed, to the requester's two-bit synchronizer
+     - 625
+     - The responder clears armed one ``bist_clk`` period (2,500 ps) or more
+       before it clears the flag. With both paths within 625 ps, armed falls
+       at the synchronizer at least 1,875 ps before the flag, far more than
+       the setup and hold window of a flop and the skew of the requester's
+       clock between the two flops, so no requester edge takes the flag clear
+       together with armed still set.
+   * - Response (read data and error), response register to the TAP's read
+       data and status flops, the APB port's PSLVERR and read flops, and
+       PRDATA
+     - 4,000
+     - The response is loaded with the acknowledge and first used at the
+       requester edge after the output of the acknowledge synchronizer rises,
+       two requester periods (8,000 ps for ``pclk``) or more after the
+       acknowledge arrives. The master samples PRDATA at the end of the PREADY
+       cycle, three ``pclk`` periods or more after it, and the bound includes
+       the 1,200 ps output delay of PRDATA.
+   * - ``irq_status``, to the APB port's interrupt synchronizer
+     - 625
+     - As for the acknowledge.
+   * - LBIST safe level, to ``pad_oe``, ``lane_tx_hiz`` and ``core_in``
+     - 2,500, without the output delay of these ports
+     - The level follows the CTRL write that enters or leaves LBIST test mode.
+       START is accepted only after every domain has acknowledged test mode,
+       many ``bist_clk`` periods later, so the pins are safe before the first
+       shift clock of a run.
+   * - Test mode, slow gate idle and capture request, slow side to the fast
+       side's synchronizer
+     - 500
+     - Half a ``func_clk`` period, so the synchronizer keeps its two or three
+       ``func_clk`` cycles, which the handshake time of an LBIST capture
+       window counts.
+   * - Pulse count, PULSE_CFG to the fast side's pulse counter
+     - 500
+     - The count is written only while no run is busy, three ``bist_clk``
+       periods or more before the capture request of the next run is passed
+       on, and is loaded two ``func_clk`` periods or more after that request
+       reaches the fast side's synchronizer. It is stable for more than
+       8,000 ps before it is loaded.
+   * - Fast acknowledge, fast idle and done, fast side to the slow side's
+       synchronizer
+     - 1,250
+     - As for the access request.
+   * - Engine-reset flag, ``bist_rst_n`` to the set of each requester's flag
+     - none
+     - The path starts at the ``bist_rst_n`` port, whose timing belongs to the
+       chip. The set acts asynchronously and the flag is read only through a
+       synchronizer.
+
 LBIST mode
 ----------
 
