@@ -146,55 +146,74 @@ Clock domain crossings
      - From
      - To
      - Method
+     - Maximum delay (ps)
    * - access request, payload
      - ``tck``, ``pclk``
      - ``bist_clk``
      - request through ``clb_sync`` (reset high), payload held stable
+     - 1,250 and 2,500
    * - acknowledge, response
      - ``bist_clk``
      - ``tck``, ``pclk``
      - ``clb_sync`` (acknowledge resets busy), response held stable
+     - 625 and 4,000
    * - flush request
      - ``tck``, ``pclk``
      - ``bist_clk``
      - asynchronous set of the flush flag, then ``clb_sync``
+     - 1,250
    * - flush flag with armed
      - ``bist_clk``
      - ``tck``, ``pclk``
      - one two-bit ``clb_sync`` (flag resets set), armed cleared before the
        flag
+     - 625
    * - engine-reset flag
      - ``bist_rst_n``
      - ``tck``, ``pclk``
      - asynchronous set, then ``clb_sync``
+     - none
    * - ``irq_status``
      - ``bist_clk``
      - ``pclk``
      - ``clb_sync``
+     - 625
    * - LBIST safe level
      - ``bist_clk``
      - pins
      - combinational override from a register, no clock needed
+     - 2,500
    * - test mode, capture request
      - ``bist_clk``
      - ``func_clk[d]``
      - ``clb_sync``, four-phase
+     - 500
    * - acknowledge, done, fast idle
      - ``func_clk[d]``
      - ``bist_clk``
      - ``clb_sync``, four-phase
+     - 1,250
    * - slow gate idle
      - ``bist_clk``
      - ``func_clk[d]``
      - ``clb_sync``
+     - 500
    * - pulse count
      - ``bist_clk``
      - ``func_clk[d]``
      - quasi-static, written only while no run is busy
+     - 500
    * - configuration
      - ``bist_clk``
      - engine
      - same domain
+     - none
+
+The maximum delay runs from the launching flop to the first flop of the
+receiving domain, clock latency excluded, and the interface specification
+gives the reason for each bound (Clock domain crossings, Crossing path
+delays). The engine-reset flag is set from a port, whose timing belongs to the
+chip.
 
 The TAP's logic is reset by ``trst_n`` directly. A release synchronizer there
 would make the controller ignore the first TCK edges after the release, which
