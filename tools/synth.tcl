@@ -97,23 +97,13 @@ foreach pattern $required {
   }
 }
 
-foreach clock [get_clocks *] {
-  set name [get_name $clock]
-  set report $out_dir/timing_$name.txt
-  report_checks -to [get_clocks $name] > $report
+# worst setup path of each clock, and the worst crossing path that it captures
+# A clock's own paths start at its registers and at the ports timed on it.
+# Crossing paths are under their bound in place of the period.
+proc path_line {top name report} {
   set text [read_text $report]
-
-  set needed 0
-  foreach pattern $required {
-    if {[string match $pattern $name]} {
-      set needed 1
-    }
-  }
   if {![regexp -line {^\s*(-?[0-9.]+)\s+slack \((\w+)\)} $text -> slack state]} {
-    if {$needed} {
-      fail "no timed path to clock $name in $report"
-    }
-    continue
+    return ""
   }
   if {![regexp -line {^Startpoint ([^,\s]+)} $text -> start]
       || ![regexp -line {arrival at ([^,\s]+)} $text -> end]} {
@@ -127,8 +117,40 @@ foreach clock [get_clocks *] {
       incr depth
     }
   }
-  lappend summary [format "%-10s %-12s slack %9.1f ps (%s), depth %2d, %s -> %s" \
+  return [format "%-10s %-12s slack %9.1f ps (%s), depth %2d, %s -> %s" \
     $top $name $slack $state $depth $start $end]
+}
+
+foreach clock [get_clocks *] {
+  set name [get_name $clock]
+  set report $out_dir/timing_$name.txt
+  report_checks -from [get_clocks $name] -to [get_clocks $name] > $report
+  set line [path_line $top $name $report]
+
+  set needed 0
+  foreach pattern $required {
+    if {[string match $pattern $name]} {
+      set needed 1
+    }
+  }
+  if {$line eq ""} {
+    if {$needed} {
+      fail "no timed path to clock $name in $report"
+    }
+    continue
+  }
+  lappend summary $line
+}
+
+foreach clock [get_clocks *] {
+  set name [get_name $clock]
+  set others [lsearch -all -inline -not -exact [lmap other [get_clocks *] {get_name $other}] $name]
+  set report $out_dir/crossing_$name.txt
+  report_checks -from [get_clocks $others] -to [get_clocks $name] > $report
+  set line [path_line $top "to $name" $report]
+  if {$line ne ""} {
+    lappend summary [string map {"slack" "crossing slack"} $line]
+  }
 }
 
 set handle [open $out_dir/summary.txt w]
