@@ -779,6 +779,34 @@ The sweep tests print how often each outcome of their sweep occurred.
      - ``bist_clk`` stopped, ``presetn`` or ``bist_rst_n``, then transfers from
        the first ``pclk`` cycle after. Each ends with PSLVERR by cycle 256
      - APB port, reset alone, IM-4
+   * - ``reset_ratio``
+     - Each reset (``+source``) in mid-traffic at the periods set by
+       ``+pclk_mhz``, ``+tck_mhz`` and ``+bist_mhz``, with the master's clock
+       from 80 times slower than ``bist_clk`` to 12.5 times faster.
+       ``presetn`` cuts an APB write and ``trst_n`` or TMS a TAP write at a
+       random point, while the other master keeps writing and reading a
+       register of its own without an error. The first access starts in the
+       first ``pclk`` cycle after the reset, or as early as the host can after
+       Test-Logic-Reset, and must complete within its bound. ``bist_rst_n``
+       lands in turn in an APB write, with a TAP write taken at the first
+       ``tck`` edge after the release, and in a TAP write, with an APB
+       transfer from the first ``pclk`` cycle after it. Each cut write ends as
+       the table of resets in mid-access gives for the time of the reset, is
+       applied whole or not at all, and is never applied late or twice
+     - reset alone, DR-15
+
+``reset_ratio`` captures the status of the first TAP access exactly at the
+specification's bound (9 ``tck`` plus 15 ``bist_clk`` periods after
+Test-Logic-Reset, 22 plus 16 after ``bist_rst_n``), so a PENDING status
+there fails the run. The specification gives the APB bound in ``pclk``
+cycles only at 250 MHz and 400 MHz, where the test uses its 21 and 31 cycles.
+At other periods the bound is the request bound of the specification, counted
+from the release, plus 4 A + 6 B rounded up to whole ``pclk`` cycles and one
+cycle for PREADY, which gives the 10 cycles of an isolated access at 250 MHz
+and 400 MHz. Where that bound passes cycle 256, the time-out may end the
+transfer instead. Each master's half period is longer than its nominal value
+by ``+drift`` ps (10 by default, 0 on the lines at 250 MHz and 400 MHz), so
+its edges move against ``bist_clk`` from one access to the next.
 
 The compressed-scan tests act as the tester. A load drives ``scan_en`` high
 for I + S cycles with one channel word per cycle, and the unload of shift s is
@@ -833,6 +861,11 @@ Plusargs
    * - ``+source``, ``+bist_mhz``
      - per test
      - Reset under test, and ``bist_clk`` at 400 or 50 MHz
+   * - ``+pclk_mhz``, ``+tck_mhz``, ``+drift``, ``+trials``
+     - 250, 50, 10, per test
+     - Clock frequencies of ``reset_ratio`` (with ``+bist_mhz``), the
+       lengthening of each master's half period in ps, and the number of
+       trials
    * - ``+instruction``
      - ``idcode``
      - Instruction loaded for ``cs_live_pins``
