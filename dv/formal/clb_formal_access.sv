@@ -273,10 +273,20 @@ module clb_formal_access
   end
 
   assign stranded = u_requester.link_ready && engine_req && !engine_ack &&
-      u_requester.u_ack_sync.stage == '0 && !u_requester.reset_flag &&
-      u_requester.u_reset_flag_sync.stage == '0 && u_responder.flush_seen && !engine_armed &&
-      !engine_flush_ack && u_responder.u_flush_sync.stage == '0 &&
-      u_responder.u_req_sync.stage == '1;
+      u_requester.u_ack_sync.stage == '0 && !u_requester.ack_sync && !u_requester.reset_flag &&
+      u_requester.u_reset_flag_sync.stage == '0 && !u_requester.engine_in_reset &&
+      u_responder.flush_seen && !engine_armed && !engine_flush_ack &&
+      u_responder.u_flush_sync.stage == '0 && !u_responder.flush_sync &&
+      u_responder.u_req_sync.stage == '1 && u_responder.req_sync;
+
+  // flush acknowledge ahead of armed
+  // The flag comes from the last stage and armed from the extra flop, which
+  // only a latency chosen for each bit allows.
+  logic armed_behind_flag;
+
+  assign armed_behind_flag = !u_requester.flush_ack_sync && u_requester.armed_sync &&
+      u_requester.u_flush_ack_sync.stage[1] == 2'b00 &&
+      u_requester.u_flush_ack_sync.use_extra == 2'b01;
 
   // tracked access, requester side
   access_req_t                  tracked_payload = '0;
@@ -437,6 +447,9 @@ module clb_formal_access
 
   completed_after_engine_cut :
   cover property (@(posedge requester_clk) report_ok && tracked_after_cut[CUT_ENGINE]);
+
+  armed_seen_behind_flag :
+  cover property (@(posedge requester_clk) armed_behind_flag);
 `else
   executed_at_most_once :
   assert property (@(posedge bist_clk) tracked_serve |-> executions == 2'd0)

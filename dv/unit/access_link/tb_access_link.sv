@@ -19,6 +19,7 @@ module tb_access_link #(
   bit          requester_resets = 1'b1;
   bit          engine_resets = 1'b1;
   bit          soft_resets = 1'b0;
+  bit          slow_requester = 1'b0;
 
   logic        step_clk = 1'b0;
   logic        requester_tick;
@@ -77,6 +78,13 @@ module tb_access_link #(
       errors++;
       if (errors < 5) $error("serve toggle out of step at step %0d", step);
     end
+  end
+
+  // bits of the flush synchronizer seen out of step
+  int unsigned armed_behind_count = 0;
+
+  always @(posedge u_harness.requester_clk) begin
+    if (u_harness.armed_behind_flag) armed_behind_count++;
   end
 
   // access scoreboard
@@ -207,9 +215,13 @@ module tb_access_link #(
     void'($value$plusargs("trace_to=%d", trace_to));
     if ($test$plusargs("no_requester_reset")) requester_resets = 1'b0;
     if ($test$plusargs("no_engine_reset")) engine_resets = 1'b0;
+    if ($test$plusargs("slow_requester")) slow_requester = 1'b1;
     soft_resets = RAW_REQUESTER_RESET && requester_resets;
     repeat (STEPS) begin
-      if (step % EPOCH == 0) begin
+      if (step % EPOCH == 0 && slow_requester) begin
+        engine_rate    = 1 << ($urandom % 3);
+        requester_rate = engine_rate << (1 + $urandom % 3);
+      end else if (step % EPOCH == 0) begin
         requester_rate = 1 << ($urandom % 5);
         engine_rate    = 1 << ($urandom % 5);
       end
@@ -219,6 +231,8 @@ module tb_access_link #(
     end
     $display("tracked access taken %0d, executions %0d, reset seen %0d", u_harness.tracked_taken,
              u_harness.executions, u_harness.any_reset_seen);
+    $display("accesses taken %0d, armed seen behind the flush flag %0d", take_count,
+             armed_behind_count);
     if (errors != 0) $fatal(1, "TEST FAILED access_link: %0d errors", errors);
     $display("TEST PASSED access_link");
     $finish;
