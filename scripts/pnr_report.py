@@ -8,6 +8,8 @@ import sys
 
 CORNERS = ("WC", "BC")
 CLOCK_SOURCES = ("func_clk", "bist_clk")
+CROSSINGS = (("tck", "bist_clk"), ("pclk", "bist_clk"), ("func_clk", "bist_clk"),
+             ("bist_clk", "tck"), ("bist_clk", "pclk"), ("bist_clk", "func_clk"))
 
 
 def read_figures(path):
@@ -42,6 +44,8 @@ def check_layout(work):
                for scope in ("", " all")]
     needed += [f"{figure} {source} {corner} {kind}" for figure in ("insertion", "budget")
                for source in CLOCK_SOURCES for corner in CORNERS for kind in ("min", "max")]
+    needed += [f"crossing {launch} {capture} {corner} {figure}" for launch, capture in CROSSINGS
+               for corner in CORNERS for figure in ("delay", "limit", "slack")]
     missing = [key for key in needed if key not in figures]
     if missing:
         raise SystemExit(f"{build}: no {', '.join(missing)} in {signoff}")
@@ -68,6 +72,19 @@ def check_layout(work):
                   f"budget {low_budget:.2f} to {high_budget:.2f} ps")
             if low < low_budget or high > high_budget:
                 failures.append(f"dom_clk insertion delay from {source} outside its budget at {corner}")
+        crossings = []
+        for launch, capture in CROSSINGS:
+            delay, limit, slack = (figures[f"crossing {launch} {capture} {corner} {figure}"]
+                                   for figure in ("delay", "limit", "slack"))
+            crossings.append((slack, delay, limit, launch, capture))
+            if slack < 0 or delay > limit:
+                failures.append(f"crossing from {launch} to {capture} over its bound at {corner}")
+        slack, delay, limit, launch, capture = min(crossings)
+        print(f"{build}: {corner} worst crossing from {launch} to {capture}, delay {delay:.2f} ps "
+              f"against {limit:.2f} ps, slack {slack:.2f} ps")
+        for slack, delay, limit, launch, capture in crossings:
+            print(f"{build}: {corner}   crossing from {launch} to {capture}, delay {delay:.2f} ps "
+                  f"against {limit:.2f} ps, slack {slack:.2f} ps")
     if figures["routed"] != figures["nets"]:
         failures.append("unrouted nets")
     if violations:

@@ -11,13 +11,20 @@ set func_insertion_max 200
 set bist_insertion_min 50
 set bist_insertion_max 400
 
+# crossing path delays, clock latency excluded
+set to_bist_max 1250
+set to_master_max 625
+set to_func_max 500
+set payload_max 2500
+set response_max 4000
+set safe_level_max 2500
+
 create_clock -name tck -period $tck_period [get_ports tck]
 create_clock -name pclk -period $pclk_period [get_ports pclk]
 create_clock -name bist_clk -period $bist_period [get_ports bist_clk]
 
 set num_domains [llength [get_ports {func_clk[*]}]]
 set func_clocks {}
-set dom_bist_clocks {}
 
 # dom_clk clocks at the or cell behind the two clock gates
 # each dom_clk carries either its func_clk or bist_clk, never both at once
@@ -40,16 +47,8 @@ for {set domain 0} {$domain < $num_domains} {incr domain} {
   set_min_delay $bist_insertion_min -from [get_clocks dom_bist_$domain] -to $dom_port
   set_max_delay $bist_insertion_max -from [get_clocks dom_bist_$domain] -to $dom_port
 
-  lappend func_clocks -group [list func_clk_$domain dom_func_$domain]
-  lappend dom_bist_clocks dom_bist_$domain
+  lappend func_clocks func_clk_$domain
 }
-
-# the only paths between these groups go through synchronizers or held payloads
-set_clock_groups -asynchronous \
-  -group tck \
-  -group pclk \
-  -group [concat bist_clk $dom_bist_clocks] \
-  {*}$func_clocks
 
 # port timing
 # max is 30 percent of the period. Min is 5 percent of the period at the
@@ -82,3 +81,37 @@ port_delay bist_clk $bist_period \
 # presetn and bist_rst_n are released through synchronizers, and trst_n is
 # released with TMS high, which holds every tck flop at its reset value
 set_false_path -from [get_ports {trst_n presetn bist_rst_n}]
+
+# clock domain crossings
+# The clocks are unrelated, so each crossing gets a maximum delay from its
+# launching flop in place of an asynchronous clock group, which would override
+# the bound. Hold across a crossing is not timed, because no edge of one clock
+# is tied to an edge of the other. Every receiving flop is a synchronizer, or
+# samples a value held for two or more of its own periods.
+proc bound_crossing {delay from to} {
+  set_max_delay $delay -ignore_clock_latency -from $from -to $to
+  set_false_path -hold -from $from -to $to
+}
+
+foreach master {tck pclk} {
+  bound_crossing $to_bist_max [get_clocks $master] [get_clocks bist_clk]
+  bound_crossing $to_master_max [get_clocks bist_clk] [get_clocks $master]
+}
+foreach func_clock $func_clocks {
+  bound_crossing $to_bist_max [get_clocks $func_clock] [get_clocks bist_clk]
+  bound_crossing $to_func_max [get_clocks bist_clk] [get_clocks $func_clock]
+}
+
+# held values
+# The payload and the response are used only a synchronizer's latency after
+# their request or acknowledge, so they get looser bounds from their own
+# registers. A pattern that matches nothing leaves the tighter clock bound.
+set_max_delay $payload_max -ignore_clock_latency \
+  -from [get_cells *engine_payload*] -to [get_clocks bist_clk]
+set_max_delay $response_max -ignore_clock_latency \
+  -from [get_cells *_responder.rsp*] -to [get_clocks {tck pclk}]
+
+# the lbist safe level reaches three outputs timed on tck, so its bound takes
+# in their output delay
+set_max_delay [expr {$safe_level_max + 0.3 * $tck_period}] -ignore_clock_latency \
+  -from [get_cells *lbist_safe*] -to [get_ports {pad_oe[*] core_in[*] lane_tx_hiz}]

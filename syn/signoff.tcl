@@ -17,13 +17,22 @@ set dbu [$block getDbUnitsPerMicron]
 puts $report [format "cells %d" $cells]
 puts $report [format "area %.1f" [expr {$area / $dbu / $dbu}]]
 
-# worst slack of the paths that a clock captures, and of every timed path,
-# which also takes in the dom_clk insertion delay
+# worst slack of the paths within each clock, and of every timed path, which
+# also takes in the crossings and the dom_clk insertion delay
 foreach corner $::env(CORNERS) {
   foreach {kind name} {max setup min hold} {
-    set paths [find_timing_paths -corner $corner -path_delay $kind -to [all_clocks] -sort_by_slack]
-    if {[llength $paths]} {
-      puts $report [format "%s %s %.2f" $name $corner [get_property [lindex $paths 0] slack]]
+    set worst {}
+    foreach clock [all_clocks] {
+      set paths [find_timing_paths -corner $corner -path_delay $kind -from $clock -to $clock]
+      foreach path $paths {
+        set slack [get_property $path slack]
+        if {$worst eq {} || $slack < $worst} {
+          set worst $slack
+        }
+      }
+    }
+    if {$worst ne {}} {
+      puts $report [format "%s %s %.2f" $name $corner $worst]
     }
     puts $report [format "%s all %s %.2f" $name $corner [worst_slack -$kind -corner $corner]]
   }
@@ -41,6 +50,32 @@ foreach corner $::env(CORNERS) {
       set path [lindex $paths 0]
       puts $report [format "insertion %s %s %s %.2f" $source $corner $kind [get_property $path arrival]]
       puts $report [format "budget %s %s %s %.2f" $source $corner $kind [get_property $path required]]
+    }
+  }
+}
+
+# worst crossing path between unrelated clocks at each corner
+# The bounds leave out clock latency, so the arrival is the delay from the
+# launching clock pin, and the required time is the bound less the setup or
+# recovery time, or the output delay at a port.
+proc crossing_clocks {name} {
+  if {$name eq "func_clk"} {
+    return [get_clocks func_clk_*]
+  }
+  return [get_clocks $name]
+}
+
+set crossings {tck bist_clk pclk bist_clk func_clk bist_clk bist_clk tck bist_clk pclk bist_clk func_clk}
+foreach corner $::env(CORNERS) {
+  foreach {from to} $crossings {
+    set paths [find_timing_paths -corner $corner -path_delay max -sort_by_slack \
+      -from [crossing_clocks $from] -to [crossing_clocks $to]]
+    if {[llength $paths] == 0} {
+      continue
+    }
+    set path [lindex $paths 0]
+    foreach {figure property} {delay arrival limit required slack slack} {
+      puts $report [format "crossing %s %s %s %s %.2f" $from $to $corner $figure [get_property $path $property]]
     }
   }
 }
