@@ -49,15 +49,44 @@ the budget is the required time. Both bounds are checked at both corners.
 Synthesis times ideal clocks and sees no insertion delay on these paths, and
 its summary leaves them out.
 
+Every path from one clock domain to another has a maximum delay, which the
+timer checks at both corners from the clock pin of the launching flop to the
+data, set or clear pin of the receiving flop, or to the output port, with the
+latency of both clocks left out. The asynchronous set of each flush flag is
+such an endpoint, timed as a recovery check. Between ``bist_clk`` and each of
+the other clocks one bound applies to all paths, the bound of the synchronizer
+inputs, and the payload, response and LBIST safe registers have looser bounds
+of their own. At an output port the timer subtracts the port's output delay
+from the bound. Hold is not timed across a crossing.
+
 .. list-table::
    :header-rows: 1
 
    * - Exception
      - Reason
-   * - ``tck``, ``pclk``, ``bist_clk`` with the ``dom_bist`` clocks, and each
-       ``func_clk_d`` with ``dom_func_d`` are asynchronous groups
-     - Every path between them passes a synchronizer or a payload that is held
-       stable while its request crosses.
+   * - Maximum delay without clock latency between ``bist_clk`` and each of
+       ``tck``, ``pclk`` and the ``func_clk_d``, both ways: 1,250 ps into
+       ``bist_clk``, 625 ps into ``tck`` and ``pclk``, 500 ps into
+       ``func_clk_d``
+     - The clocks are unrelated, so a crossing path has no clock edge to meet
+       and gets the bound of the specification (Clock domain crossings,
+       Crossing path delays) instead. An asynchronous clock group would
+       override the bound.
+   * - Maximum delay without clock latency from the payload registers to
+       ``bist_clk`` (2,500 ps), from the response registers to ``tck`` and
+       ``pclk`` (4,000 ps), and from the LBIST safe register to ``pad_oe``,
+       ``core_in`` and ``lane_tx_hiz`` (2,500 ps plus the 6,000 ps output
+       delay of these ports)
+     - A held payload or response is used only a synchronizer's latency after
+       its request or acknowledge, and the safe level long before the first
+       shift of a run, so their bounds are looser than those of the
+       synchronizer inputs. The registers are found by name. A name that
+       matches nothing leaves the tighter bound of the clocks, which then
+       fails.
+   * - False hold paths between the same clocks
+     - No edge of one clock is tied to an edge of the other, and every
+       receiving flop is a synchronizer or samples a value that has been
+       stable for two or more of its periods.
    * - ``dom_func_d`` and ``dom_bist_d`` are physically exclusive
      - The clock controller opens one gate only after the other has shut, so
        the OR cell never passes both clocks at once.
@@ -68,19 +97,29 @@ its summary leaves them out.
    * - False paths from ``trst_n``, ``presetn`` and ``bist_rst_n``
      - ``presetn`` and ``bist_rst_n`` are released through reset
        synchronizers, and ``trst_n`` is released while TMS is high, which
-       holds every ``tck`` flop at its reset value.
+       holds every ``tck`` flop at its reset value. The engine-reset flag of
+       each requester, which ``bist_rst_n`` sets, is read only through a
+       synchronizer.
 
 Synthesis
 ---------
 
 ``make synth`` synthesizes both builds with the RVT libraries of the slow
-corner and prints the cell count against the target and the worst setup slack
-of each clock. The large build uses the platform's list of cells. The small
+corner and prints the cell count against the target, the worst setup slack of
+the paths within each clock, and the slack of the worst crossing path into
+each clock against its bound. The large build uses the platform's list of cells. The small
 build also uses the kit's half-drive gates, most of them inverting, and clock
 gating of enables shared by four or more bits, because the platform's list
 leaves one inverter behind every flop and one multiplexer in front of every
 enabled bit. Storing registers inverted, which the equivalence check would
 have had to match, was tried first and saved one cell.
+
+Synthesis optimizes the crossing paths against their bounds, and its netlists
+differ from those built with asynchronous clock groups. On the same RTL the
+large build grew from 11,117 to 11,784 cells and the small build from 5,768 to
+5,834, and the worst ``bist_clk`` setup slack moved from 483.0 to 756.8 ps and
+from 669.5 to 431.4 ps. ``tools/README.rst`` gives the other variants that were
+tried.
 
 Layout
 ------
@@ -95,9 +134,14 @@ extracted parasitics of the routed design. The hook ``syn/signoff.tcl`` writes
 the final figures, and ``scripts/pnr_report.py`` prints them and fails on a
 missing report or figure, an unrouted net, a router DRC violation, a negative
 setup or hold slack at either corner, or a ``dom_clk`` insertion delay outside
-its budget. The setup and hold slacks are given for the paths that a clock
-captures, and the slack of every timed path, which also takes in the
-insertion delay budget, is checked as well. For each corner and each source
+its budget, or a crossing path over its bound. The setup and hold slacks are
+given for the paths within each clock, and the slack of every timed path,
+which also takes in the crossings and the insertion delay budget, is checked
+as well. For each corner the report gives the worst crossing path in each
+direction between ``bist_clk`` and ``tck``, ``pclk`` and the ``func_clk``
+clocks, as its delay from the launching clock pin against its required time,
+which is the bound less the setup or recovery time, or less the output delay
+at a port. A report without these lines fails. For each corner and each source
 the report gives the smallest and the largest insertion delay over all
 domains and both edges, with the budget read back from the timer as the
 required time. The routed netlists are then checked for equivalence with the
