@@ -98,7 +98,10 @@ Units
    * - ``clb_clock_controller``
      - ``bist_clk``, ``func_clk[d]``
      - slow and fast clock gates, clock OR, mode handshake, pulse counter,
-       watchdogs counting ticks of the shared prescaler in ``clb_top``
+       watchdogs counting ticks of the shared prescaler
+   * - ``clb_watchdog_prescaler``
+     - ``bist_clk``
+     - 6-bit counter that gives every clock controller its watchdog tick
 
 The wrappers ``clb_sync``, ``clb_reset_sync``, ``clb_clock_gate`` and
 ``clb_clock_or`` hold every synchronizer, reset synchronizer, clock gate and
@@ -293,7 +296,7 @@ never served. The test-mode and capture handshakes have separate watchdogs,
 each restarted by its own edge, and a capture fault holds the domain's test
 acknowledge low until the handshake closes or functional mode is acknowledged.
 
-One 6-bit prescaler in ``clb_top``, reset with the engine, sends every clock
+One 6-bit prescaler, ``clb_watchdog_prescaler``, reset with the engine, sends every clock
 controller a ``watchdog_tick`` pulse once every 64 ``bist_clk`` cycles. Each
 watchdog is a 4-bit count of these ticks, loaded with the tick of its start
 cycle, and reports on the sixteenth tick. The prescaler's phase is free with

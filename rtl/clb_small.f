@@ -21,6 +21,7 @@ rtl/clb_phase_shifter.sv
 rtl/clb_xmask.sv
 rtl/clb_compactor.sv
 rtl/clb_misr.sv
+rtl/clb_watchdog_prescaler.sv
 rtl/clb_clock_controller.sv
 rtl/clb_top.sv
 rtl/clb_small.sv

@@ -348,17 +348,13 @@ module clb_top
   );
 
   // watchdog prescaler, shared by every domain
-  localparam int unsigned PRESCALE_WIDTH = $clog2(CLOCK_WATCHDOG_TICK_CYCLES);
+  logic watchdog_tick;
 
-  logic [PRESCALE_WIDTH-1:0] prescale_q;
-  logic                      watchdog_tick;
-
-  always_ff @(posedge bist_clk or negedge engine_rst_n) begin
-    if (!engine_rst_n) prescale_q <= '0;
-    else prescale_q <= prescale_q + 1'b1;
-  end
-
-  assign watchdog_tick = prescale_q == '1;
+  clb_watchdog_prescaler u_watchdog_prescaler (
+      .clk  (bist_clk),
+      .rst_n(engine_rst_n),
+      .tick (watchdog_tick)
+  );
 
   // clock controllers, one per domain
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain

@@ -49,6 +49,7 @@ UNIT_TESTS = {
     "misr": "lbist/small/20",
     "low_toggle": "lbist/small/28",
     "xmask": "x_sources/small/60",
+    "watchdog_prescaler": "clock_fault_mode/small/185",
 }
 
 CONTROL_NAMES = re.compile(
