@@ -60,10 +60,10 @@ module clb_access_requester
       .q    (ack_sync)
   );
 
-  // One synchronizer for both, because the engine clears armed before it
-  // clears the flush acknowledge, and a flush seen closed must never come
-  // with an armed state from before it. The acknowledge resets to set, which
-  // a reset of this side makes true by raising the flush request.
+  // The engine clears armed before the flush acknowledge, and armed is read
+  // only from the cycle after the flush is seen closed, which covers the one
+  // cycle by which the two bits can arrive apart. The acknowledge resets to
+  // set, which a reset of this side makes true by raising the flush request.
   clb_sync #(
       .WIDTH      (2),
       .RESET_VALUE(2'b10)
