@@ -159,6 +159,21 @@ failed on both budgets at WC, on the ``func_clk`` budget at BC and on the
 negative slack at both corners, while the slacks of the clocked paths stayed
 positive.
 
+A crossing path over its bound fails ``make pnr`` as well. To show this, a
+copy of ``syn/clb.sdc`` in ``build/`` had the bound into ``tck`` and ``pclk``
+and the bound into the ``func_clk`` clocks lowered to 50 ps, and the bound of
+the payload registers to 500 ps. The small build was laid out with it by the
+flow command of ``make pnr-small`` and reported by ``scripts/pnr_report.py``.
+The repair of the flow grew the build to 7,174 cells but met none of these
+bounds at WC. The worst crossings were 689.57 ps from ``tck`` to ``bist_clk``
+(a payload path) against a required time of 469.37 ps, 111.64 ps from
+``bist_clk`` to ``tck`` against 24.92 ps, and 168.92 ps from ``bist_clk`` to
+a ``func_clk`` against 23.53 ps. At BC the crossings out of ``bist_clk`` still
+missed, by up to 39.60 ps, and the payload paths met theirs. The report
+failed on five crossing directions at WC and three at BC and on the negative
+slack of every timed path at both corners (-220.20 ps at WC, -39.60 ps at BC),
+while the slacks of the paths within each clock stayed positive.
+
 XOR2 and XNOR2 cells at BC
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
