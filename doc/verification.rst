@@ -1135,14 +1135,19 @@ with ``formalff -clk2ff``, so one solver step is one harness step.
        after the flush that follows it ends without error
    * - ``completed_after_engine_cut``
      - The same after ``bist_rst_n``
+   * - ``armed_seen_behind_flag``
+     - The requester sees the flush flag clear from the last stage of its
+       synchronizer and the armed bit still set from the extra flop, after
+       the last stage has dropped it. Only a latency chosen for each bit
+       reaches this.
 
 Clock controller
 ~~~~~~~~~~~~~~~~
 
 ``clb_formal_clock`` holds one ``clb_clock_controller`` with its gate, OR and
 reset wrappers, ``MAX_HALF_PERIOD`` 3, and a free input that can stop
-``func_clk`` for any number of steps. A prescaler of the harness ticks every 4
-``bist_clk`` cycles and the watchdogs report on the fourth tick, so a report
+``func_clk`` for any number of steps. The harness's ``clb_watchdog_prescaler``
+is set to tick every 4 ``bist_clk`` cycles and the watchdogs report on the fourth tick, so a report
 comes 12 to 15 cycles after the watchdog starts. A handshake's age counts
 ``bist_clk`` cycles from its last edge, 1 in the first cycle after it. The
 sequencer side keeps the engine's rules. Test mode

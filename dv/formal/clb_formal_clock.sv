@@ -110,18 +110,16 @@ module clb_formal_clock
     end
   end
 
-  // watchdog prescaler, as in the top level but shorter
-  localparam int unsigned PRESCALE_WIDTH = $clog2(TICK_CYCLES);
+  // watchdog prescaler, shorter than in the top level
+  logic watchdog_tick;
 
-  logic [PRESCALE_WIDTH-1:0] prescale_q;
-  logic                      watchdog_tick;
-
-  always_ff @(posedge bist_clk or negedge engine_rst_n) begin
-    if (!engine_rst_n) prescale_q <= '0;
-    else prescale_q <= prescale_q + 1'b1;
-  end
-
-  assign watchdog_tick = prescale_q == '1;
+  clb_watchdog_prescaler #(
+      .TICK_CYCLES(TICK_CYCLES)
+  ) u_watchdog_prescaler (
+      .clk  (bist_clk),
+      .rst_n(engine_rst_n),
+      .tick (watchdog_tick)
+  );
 
   // clock controller
   logic dom_clk;
