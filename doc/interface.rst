@@ -864,8 +864,10 @@ level handshake. The write bit, address, data and strobes come from holding
 flops that no reset clears and that load only in the cycle the request rises,
 so they are stable while the request is high and after a reset of the
 requester until its flush has been acknowledged. Every data synchronizer is two
-flops, and its simulation model adds a random third cycle when the plusarg
-``+clb_sync_random`` is given.
+flops, and each of its bits can take one cycle more. Two bits of one
+synchronizer can therefore be seen up to one cycle out of step, in either
+order. The simulation model draws the third cycle at random for each bit when
+the plusarg ``+clb_sync_random`` is given.
 
 The responder serves a request when it is armed, that is when it has seen the
 request low since its last flush. It serves it once, answers with an

@@ -54,10 +54,6 @@ Weaknesses
        synchronizer.
      - The receivers must hold their outputs stable around the rising edge of
        ``tck`` in Capture-DR.
-   * - ``clb_sync``'s simulation model draws its extra cycle once per vector,
-       not per bit.
-     - Multi-bit synchronizers carry only quasi-static values, so a per-bit
-       draw would add little.
    * - The isolated APB access latency is measured at exactly the target of 10
        ``pclk`` cycles.
      - There is no margin for a slower synchronizer.

@@ -168,10 +168,13 @@ write per chain whatever its length.
 Synchronizer delay
 ~~~~~~~~~~~~~~~~~~
 
-In simulation, ``+clb_sync_random`` makes every ``clb_sync`` add a random third
-cycle to its two. The extra cycle is drawn once per vector, not per bit. Most
-lines of the test lists set it. The formal proofs define ``SYNTHESIS``, under
-which every synchronizer has its fixed latency of two cycles.
+In simulation, ``+clb_sync_random`` lets every bit of every ``clb_sync`` take a
+random third cycle after its two. Each bit has its own extra flop and draws its
+own choice, which it changes only while its last two stages agree, so a
+transition of the bit is delayed by zero or one cycle and is never lost, split
+or reordered. Two bits of one synchronizer can therefore be seen one cycle out
+of step. Most lines of the test lists set the plusarg. The formal proofs give
+each bit the same freedom, chosen by the solver (`Formal proofs`_).
 
 Random start state
 ~~~~~~~~~~~~~~~~~~
@@ -339,8 +342,12 @@ two engine edges. One that completes without error must have been served
 exactly once and return its own response. With both sides idle and every
 synchronizer settled, the requester's expected serve toggle must equal the
 responder's. ``+no_requester_reset`` and ``+no_engine_reset`` turn off the
-random resets of either side, ``+reset_rate`` sets how often they come, and
-``+trace_from`` and ``+trace_to`` print a window of steps. The parameters
+random resets of either side, ``+reset_rate`` sets how often they come,
+``+slow_requester`` keeps every epoch's requester 2 to 8 times slower than
+``bist_clk``, and ``+trace_from`` and ``+trace_to`` print a window of steps. At
+the end the bench prints how often the requester saw the flush flag clear
+while the armed bit of the same synchronizer still showed its state from
+before the clear. The parameters
 ``RAW_REQUESTER_RESET`` and ``PAYLOAD_HELD`` give the TAP wiring, with
 Test-Logic-Reset pulses among the requester resets. ``make test`` runs the
 bench in the APB wiring with ``+clb_sync_random +reset_rate=40
@@ -1064,6 +1071,13 @@ harness in the simulator (``tb_formal_access``, ``tb_formal_clock`` and
 ``tb_formal_sequencer``, 40,000 steps or cycles each). The proofs read the
 design with ``SYNTHESIS`` defined, which leaves its own assertions out.
 
+The proofs also define ``FORMAL``, under which ``clb_sync`` keeps the rule of
+its simulation model with the choice of each bit on an undriven wire that the
+proof flow makes a free input. Every bit of every synchronizer can so take two
+or three cycles, and two bits of one synchronizer can be seen one cycle out of
+step. The access and clock proofs read ``clb_sync`` and get this latency. The
+capture scheduler's harness holds no synchronizer.
+
 The access and clock harnesses make two unrelated clocks from the proof's
 step clock (``multiclock on``). Each clock toggles on a free input and is
 forced to toggle after ``MAX_HALF_PERIOD`` steps, so any phase and any ratio up
@@ -1258,7 +1272,7 @@ failed, unknown or unfinished proof. A depth counts proof steps.
      - APB or TAP wiring
      - smtbmc yices
      - cover, 144 steps
-     - the four cover properties
+     - the five cover properties
    * - ``clock.prove``
      - harness as described
      - abc pdr
