@@ -1588,8 +1588,11 @@ Outcomes
 ~~~~~~~~
 
 The table gives the outcome at the domain clock for the cases in which a
-``func_clk`` stops or a handshake is left open. P is PULSES[d] + 1. The end of
-the run itself is given in `STOP and the end of a run`_.
+``func_clk`` stops or a handshake is left open. P is PULSES[d] + 1 as it
+stood in the cycle the request was raised. The request carries that count
+until its done has been seen, so a PULSE_CFG write after a fault has released
+BUSY does not change the pulses of a request still held. The end of the run
+itself is given in `STOP and the end of a run`_.
 
 .. list-table::
    :header-rows: 1
