@@ -44,6 +44,7 @@ module clb_clock_controller
   logic                                slow_open_q;
   logic                                slow_idle_q;
   logic                                capture_launch_q;
+  logic        [PULSE_FIELD_WIDTH-1:0] pulse_count_q;
   logic                                done_fault_q;
   logic                                capture_closed;
   logic                                slow_gate_enable;
@@ -113,8 +114,8 @@ module clb_clock_controller
           if (slow_idle_sync) fast_state_next = FAST_FUNCTIONAL;
         end else if (capture_sync) begin
           fast_state_next  = FAST_PULSE;
-          // quasi-static, written only while no run is busy, so read without a synchronizer
-          pulses_left_next = pulse_count;
+          // held with the launch, so read without a synchronizer
+          pulses_left_next = pulse_count_q;
         end
       end
       FAST_PULSE: begin
@@ -184,6 +185,13 @@ module clb_clock_controller
     else if (mode_left) capture_launch_q <= 1'b0;
     else if (capture_launch_q) capture_launch_q <= capture_req || !done_sync;
     else capture_launch_q <= capture_req && !done_sync && test_ack_q;
+  end
+
+  // launch pulse count
+  // The copy follows PULSE_CFG while no launch is held and freezes as the launch rises, because
+  // a write after a capture fault has released BUSY must not reach a request still held.
+  always_ff @(posedge bist_clk) begin
+    if (!capture_launch_q) pulse_count_q <= pulse_count;
   end
 
   // test mode watchdog
@@ -325,7 +333,7 @@ module clb_clock_controller
   for (genvar n = 0; n < MAX_PULSES; n++) begin : g_pulse_check
     pulse_run :
     assert property (@(posedge func_clk) disable iff (!fast_rst_n)
-        capture_start && (pulse_count == n) |=>
+        capture_start && (pulse_count_q == n) |=>
         fast_enable_q [* n + 1] ##1 (!fast_enable_q && fast_done_q));
   end
 
@@ -380,6 +388,18 @@ module clb_clock_controller
   launch_held_until_done :
   assert property (@(posedge bist_clk) disable iff (!engine_rst_n)
       capture_launch_q && !done_sync && !mode_left |=> capture_launch_q);
+
+  count_loaded_with_launch :
+  assert property (@(posedge bist_clk) disable iff (!engine_rst_n) $rose(
+      capture_launch_q
+  ) |-> pulse_count_q == $past(
+      pulse_count
+  ));
+
+  count_held_with_launch :
+  assert property (@(posedge bist_clk) disable iff (!engine_rst_n) capture_launch_q |=> $stable(
+      pulse_count_q
+  ));
 
   launch_dropped_when_left :
   assert property (@(posedge bist_clk) disable iff (!engine_rst_n) mode_left |=> !capture_launch_q);
