@@ -16,6 +16,10 @@ module tb_clock_controller;
   localparam int unsigned FAULT_SEEN_EARLIEST = REPORT_EARLIEST + 2;
   localparam int unsigned FAULT_SEEN_LATEST = REPORT_LATEST + 2;
 
+  // PULSE_CFG rewrites around the resume of a held request, from several bist_clk cycles before
+  // it, at the resume edge, one to four func_clk periods after it, and at a random point
+  localparam int unsigned REWRITE_PHASES = 7;
+
   // watchdogs and the prescaler phases of their starts
   typedef enum int {
     WATCH_MODE,
@@ -82,6 +86,7 @@ module tb_clock_controller;
     int unsigned late_restarts;
     int unsigned late_answers;
     int unsigned mid_train_stops;
+    int unsigned held_rewrites[REWRITE_PHASES];
     int unsigned double_faults;
     int unsigned discarded_requests;
     int unsigned mode_restarts;
@@ -229,6 +234,77 @@ module tb_clock_controller;
     log.watchdog_faults++;
 
     capture($urandom_range(MAX_PULSES - 1, 0), 1'b0);
+    shift_burst(2);
+    leave_test_mode();
+  endtask
+
+  // A request faulted on a stopped func_clk is still held when the engine has dropped it, so a
+  // PULSE_CFG write then accepted must not change its pulses once the clock resumes.
+  task automatic held_count_rewrite(int unsigned phase);
+    int unsigned rises_before;
+    int unsigned pulses;
+    int unsigned rewritten;
+    int unsigned faults_before;
+    time         start;
+    bit          faulted;
+    enter_test_mode();
+    pulses = $urandom_range(MAX_PULSES - 1, 0);
+    rewritten = (pulses + $urandom_range(MAX_PULSES - 1, 1)) % MAX_PULSES;
+    pulse_count = PULSE_FIELD_WIDTH'(pulses);
+    faults_before = fault_pulses;
+    @(negedge func_clk);
+    func_running = 1'b0;
+    #1;
+    rises_before = dom_rises;
+    @(posedge bist_clk);
+    capture_req <= 1'b1;
+    start = $time;
+    hold_request_until_answer(start, faulted);
+    log.expect_true(faulted, "held count: no done_fault");
+    bist_cycles($urandom_range(12, 2));
+    log.expect_true(done_fault === 1'b1 && capture_req === 1'b0,
+                    "held count: request not dropped on the fault");
+
+    // the write, placed around the resume
+    capture_rise_seen = 1'b0;
+    in_capture = 1'b1;
+    case (phase)
+      0: begin
+        @(posedge bist_clk);
+        pulse_count <= PULSE_FIELD_WIDTH'(rewritten);
+        bist_cycles($urandom_range(6, 1));
+        func_running = 1'b1;
+      end
+      1: begin
+        @(posedge bist_clk);
+        pulse_count <= PULSE_FIELD_WIDTH'(rewritten);
+        func_running = 1'b1;
+      end
+      default: begin
+        @(posedge bist_clk);
+        func_running = 1'b1;
+        if (phase < REWRITE_PHASES - 1) #((phase - 1) * func_period());
+        else #($urandom_range(8 * func_period(), 1));
+        @(posedge bist_clk);
+        pulse_count <= PULSE_FIELD_WIDTH'(rewritten);
+      end
+    endcase
+
+    wait_for_closed_handshake(pulses, "held count");
+    in_capture = 1'b0;
+    log.expect_true(dom_rises - rises_before == pulses + 1, $sformatf(
+                    "held count: %0d pulses for PULSES %0d at the request, %0d written at phase %0d",
+                    dom_rises - rises_before,
+                    pulses,
+                    rewritten,
+                    phase
+                    ));
+    log.expect_true(fault_pulses == faults_before + 1, "held count: fault_set count");
+    log.held_rewrites[phase]++;
+    log.watchdog_faults++;
+
+    // the next request takes the written count
+    capture(rewritten, 1'b0);
     shift_burst(2);
     leave_test_mode();
   endtask
@@ -973,6 +1049,7 @@ module tb_clock_controller;
       capture_on_stopped_clock(1'b0);
       capture_on_stopped_clock(1'b1);
       capture_stopped_mid_train();
+      held_count_rewrite(round % REWRITE_PHASES);
       leave_with_open_request();
       if (round % 2 == 1) stuck_mode_and_capture();
       if (round % 4 == 3) stuck_mode_restarted();
@@ -987,6 +1064,11 @@ module tb_clock_controller;
     $display("mid-train stops %0d, stuck mode and capture %0d, open requests left %0d",
              log.mid_train_stops, log.double_faults, log.discarded_requests);
     $display("test-mode watchdog restarts %0d", log.mode_restarts);
+    foreach (log.held_rewrites[phase]) begin
+      $display("held count rewrites at phase %0d: %0d", phase, log.held_rewrites[phase]);
+      log.expect_true(log.held_rewrites[phase] != 0, $sformatf(
+                      "held count: no rewrite at phase %0d", phase));
+    end
     foreach (log.ends_reached[kind]) begin
       watch_e watch;
       watch = watch_e'(kind);
