@@ -204,7 +204,8 @@ Clock domain crossings
    * - pulse count
      - ``bist_clk``
      - ``func_clk[d]``
-     - quasi-static, written only while no run is busy
+     - slow side's copy, loaded with the capture request and held until done
+       is seen
      - 500
    * - configuration
      - ``bist_clk``
@@ -295,6 +296,14 @@ only while it sees no request, so a request left from an earlier test mode is
 never served. The test-mode and capture handshakes have separate watchdogs,
 each restarted by its own edge, and a capture fault holds the domain's test
 acknowledge low until the handshake closes or functional mode is acknowledged.
+
+The slow side keeps its own copy of the domain's pulse count. The copy
+follows PULSE_CFG while no request is launched, is frozen at the edge that
+launches one and stays frozen while the launch is held, and the fast side
+loads its pulse counter from the copy alone. A PULSE_CFG write that is
+accepted after a capture fault has released BUSY therefore does not change
+the pulses of a request that is still held, and the fast side does not sample
+the register while it can change.
 
 One 6-bit prescaler, ``clb_watchdog_prescaler``, reset with the engine, sends every clock
 controller a ``watchdog_tick`` pulse once every 64 ``bist_clk`` cycles. Each

@@ -1117,13 +1117,15 @@ is tied to an edge of another.
      - Half a ``func_clk`` period, so the synchronizer keeps its two or three
        ``func_clk`` cycles, which the handshake time of an LBIST capture
        window counts.
-   * - Pulse count, PULSE_CFG to the fast side's pulse counter
+   * - Pulse count, the slow side's copy to the fast side's pulse counter
      - 500
-     - The count is written only while no run is busy, three ``bist_clk``
-       periods or more before the capture request of the next run is passed
-       on, and is loaded two ``func_clk`` periods or more after that request
-       reaches the fast side's synchronizer. It is stable for more than
-       8,000 ps before it is loaded.
+     - The copy is loaded at the ``bist_clk`` edge at which the slow side
+       passes the capture request on, and holds still while the slow side
+       holds the request, until done has been seen. The fast side loads it
+       two ``func_clk`` periods or more after the request reaches its
+       synchronizer, so the copy has been stable for at least one and a half
+       ``func_clk`` periods and stays stable through the pulse train. A
+       PULSE_CFG write reaches only the copy, within ``bist_clk``.
    * - Fast acknowledge, fast idle and done, fast side to the slow side's
        synchronizer
      - 1,250

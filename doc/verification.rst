@@ -322,6 +322,13 @@ bench fails unless every watchdog has reported at both ends of the range.
        the fault
      - Acknowledge low and slow gate shut while held, PULSES + 1 pulses in
        all, acknowledge back after the answer
+   * - A request faulted on a stopped clock and dropped by the engine, with
+       PULSES rewritten a few cycles before the clock resumes, at the resume
+       edge, one to four ``func_clk`` periods after it or at a random point
+       (``held_count_rewrite``)
+     - PULSES + 1 pulses for the count at the request, whatever the phase of
+       the write, and the written count for the next request. Every phase
+       must be run at least once
    * - A stuck capture and then a stuck change to functional mode
      - One fault from each watchdog at its own limit, ``mode_open`` closed by
        the fault, the request dropped, no pulse after re-entry until a new
