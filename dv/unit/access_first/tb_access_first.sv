@@ -36,9 +36,16 @@ module tb_access_first;
   logic        valid;
   access_req_t valid_payload;
 
-  always #(requester_period / 2) pclk = !pclk;
+  // clocks
+  // The periods are read here, before the first edge is placed, so that a
+  // short period never starts its clock after the power-up resets have ended.
+  initial begin
+    void'($value$plusargs("requester_period=%d", requester_period));
+    forever #(requester_period / 2) pclk = !pclk;
+  end
 
   initial begin
+    void'($value$plusargs("engine_period=%d", engine_period));
     #($urandom % engine_period);
     forever #(engine_period / 2) bist_clk = !bist_clk;
   end
@@ -108,7 +115,7 @@ module tb_access_first;
     longint bound;
     longint released;
     longint latency;
-    longint worst_kind[3];
+    longint worst_kind   [3];
     bit     engine_reset;
     int     kind;
 
@@ -116,7 +123,7 @@ module tb_access_first;
     void'($value$plusargs("engine_period=%d", engine_period));
     void'($value$plusargs("resets=%d", resets));
 
-    #(4 * engine_period);
+    #(4 * (engine_period + requester_period));
     presetn    = 1'b1;
     bist_rst_n = 1'b1;
     for (int n = 0; n < 3 * resets; n++) begin
