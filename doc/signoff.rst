@@ -80,9 +80,10 @@ from the bound. Hold is not timed across a crossing.
      - A held payload or response is used only a synchronizer's latency after
        its request or acknowledge, and the safe level long before the first
        shift of a run, so their bounds are looser than those of the
-       synchronizer inputs. The registers are found by name. A name that
-       matches nothing leaves the tighter bound of the clocks, which then
-       fails.
+       synchronizer inputs. The registers are found by name, and a name that
+       matches no register stops synthesis and layout with an error, because
+       the paths would otherwise keep the tighter bound of the clocks without
+       a word.
    * - False hold paths between the same clocks
      - No edge of one clock is tied to an edge of the other, and every
        receiving flop is a synchronizer or samples a value that has been
@@ -141,7 +142,11 @@ as well. For each corner the report gives the worst crossing path in each
 direction between ``bist_clk`` and ``tck``, ``pclk`` and the ``func_clk``
 clocks, as its delay from the launching clock pin against its required time,
 which is the bound less the setup or recovery time, or less the output delay
-at a port. A report without these lines fails. For each corner and each source
+at a port. The timer passes a set or clear pin only with its preset and clear
+arcs turned on, so the hook turns them on for one more pair of lines, the
+worst path from ``tck`` and from ``pclk`` through the set of the flush flag to
+the responder's flush synchronizer, and off again. A report without these
+lines fails. For each corner and each source
 the report gives the smallest and the largest insertion delay over all
 domains and both edges, with the budget read back from the timer as the
 required time. The routed netlists are then checked for equivalence with the

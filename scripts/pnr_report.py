@@ -8,8 +8,12 @@ import sys
 
 CORNERS = ("WC", "BC")
 CLOCK_SOURCES = ("func_clk", "bist_clk")
-CROSSINGS = (("tck", "bist_clk"), ("pclk", "bist_clk"), ("func_clk", "bist_clk"),
-             ("bist_clk", "tck"), ("bist_clk", "pclk"), ("bist_clk", "func_clk"))
+CLOCK_PAIRS = (("tck", "bist_clk"), ("pclk", "bist_clk"), ("func_clk", "bist_clk"),
+               ("bist_clk", "tck"), ("bist_clk", "pclk"), ("bist_clk", "func_clk"))
+# report key of each crossing and how it is named
+CROSSINGS = tuple((f"crossing {launch} {capture}", f"from {launch} to {capture}")
+                  for launch, capture in CLOCK_PAIRS) + tuple(
+    (f"flush {launch}", f"from {launch} through the flush flag to bist_clk") for launch in ("tck", "pclk"))
 
 
 def read_figures(path):
@@ -44,7 +48,7 @@ def check_layout(work):
                for scope in ("", " all")]
     needed += [f"{figure} {source} {corner} {kind}" for figure in ("insertion", "budget")
                for source in CLOCK_SOURCES for corner in CORNERS for kind in ("min", "max")]
-    needed += [f"crossing {launch} {capture} {corner} {figure}" for launch, capture in CROSSINGS
+    needed += [f"{key} {corner} {figure}" for key, _ in CROSSINGS
                for corner in CORNERS for figure in ("delay", "limit", "slack")]
     missing = [key for key in needed if key not in figures]
     if missing:
@@ -73,17 +77,17 @@ def check_layout(work):
             if low < low_budget or high > high_budget:
                 failures.append(f"dom_clk insertion delay from {source} outside its budget at {corner}")
         crossings = []
-        for launch, capture in CROSSINGS:
-            delay, limit, slack = (figures[f"crossing {launch} {capture} {corner} {figure}"]
+        for key, name in CROSSINGS:
+            delay, limit, slack = (figures[f"{key} {corner} {figure}"]
                                    for figure in ("delay", "limit", "slack"))
-            crossings.append((slack, delay, limit, launch, capture))
+            crossings.append((slack, delay, limit, name))
             if slack < 0 or delay > limit:
-                failures.append(f"crossing from {launch} to {capture} over its bound at {corner}")
-        slack, delay, limit, launch, capture = min(crossings)
-        print(f"{build}: {corner} worst crossing from {launch} to {capture}, delay {delay:.2f} ps "
+                failures.append(f"crossing {name} over its bound at {corner}")
+        slack, delay, limit, name = min(crossings)
+        print(f"{build}: {corner} worst crossing {name}, delay {delay:.2f} ps "
               f"against {limit:.2f} ps, slack {slack:.2f} ps")
-        for slack, delay, limit, launch, capture in crossings:
-            print(f"{build}: {corner}   crossing from {launch} to {capture}, delay {delay:.2f} ps "
+        for slack, delay, limit, name in crossings:
+            print(f"{build}: {corner}   crossing {name}, delay {delay:.2f} ps "
                   f"against {limit:.2f} ps, slack {slack:.2f} ps")
     if figures["routed"] != figures["nets"]:
         failures.append("unrouted nets")

@@ -105,13 +105,22 @@ foreach func_clock $func_clocks {
 # held values
 # The payload and the response are used only a synchronizer's latency after
 # their request or acknowledge, so they get looser bounds from their own
-# registers. A pattern that matches nothing leaves the tighter clock bound.
+# registers. A pattern that matches no register stops the run, because it
+# would leave these paths on the tighter clock bound without a word.
+proc held_registers {pattern} {
+  set cells [get_cells $pattern]
+  if {[llength $cells] == 0} {
+    error "no register matches $pattern"
+  }
+  return $cells
+}
+
 set_max_delay $payload_max -ignore_clock_latency \
-  -from [get_cells *engine_payload*] -to [get_clocks bist_clk]
+  -from [held_registers *engine_payload*] -to [get_clocks bist_clk]
 set_max_delay $response_max -ignore_clock_latency \
-  -from [get_cells *_responder.rsp*] -to [get_clocks {tck pclk}]
+  -from [held_registers *_responder.rsp*] -to [get_clocks {tck pclk}]
 
 # the lbist safe level reaches three outputs timed on tck, so its bound takes
 # in their output delay
 set_max_delay [expr {$safe_level_max + 0.3 * $tck_period}] -ignore_clock_latency \
-  -from [get_cells *lbist_safe*] -to [get_ports {pad_oe[*] core_in[*] lane_tx_hiz}]
+  -from [held_registers *lbist_safe*] -to [get_ports {pad_oe[*] core_in[*] lane_tx_hiz}]
