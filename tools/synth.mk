@@ -31,6 +31,7 @@ synth-large synth-small: synth-%:
 	@gatesyn tools/synth.tcl clb_$* rtl/clb_$*.f $(SYNTH_DIR)/clb_$* $(SYNTH_CELL_LIMIT_$*) $(SYNTH_CELL_SET_$*) $(SYNTH_GATING_$*) \
 		> $(SYNTH_DIR)/clb_$*/synth.log 2>&1 \
 		|| { tail -n 20 $(SYNTH_DIR)/clb_$*/synth.log; exit 1; }
+	@! grep 'SDC-002' $(SYNTH_DIR)/clb_$*/synth.log || { echo "clb_$*: a constraint was not applied"; exit 1; }
 	@grep '^clb_$* ' $(SYNTH_DIR)/clb_$*/synth.log
 
 # equivalence of a netlist with its rtl
