@@ -81,9 +81,9 @@ from the bound. Hold is not timed across a crossing.
        its request or acknowledge, and the safe level long before the first
        shift of a run, so their bounds are looser than those of the
        synchronizer inputs. The registers are found by name, and a name that
-       matches no register stops synthesis and layout with an error, because
-       the paths would otherwise keep the tighter bound of the clocks without
-       a word.
+       matches no register fails ``make synth`` and ``make pnr``, because the
+       paths would otherwise keep the tighter bound of the clocks without a
+       word.
    * - False hold paths between the same clocks
      - No edge of one clock is tied to an edge of the other, and every
        receiving flop is a synchronizer or samples a value that has been
