@@ -371,6 +371,7 @@ module tb;
   `include "tb_tests_fault.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_ratio.svh"
+  `include "tb_tests_pulse.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "reg_reset";
