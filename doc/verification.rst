@@ -644,6 +644,20 @@ The sweep tests print how often each outcome of their sweep occurred.
        the earliest. L = 1, 16 and 4096, and low-toggle on
      - compressed scan
    * - ``cs_encode``
+   * - ``pulse_held``
+     - A domain's ``func_clk`` stops after 0 to P - 1 edges of its capture in
+       the second window or load, in LBIST or with ``+compressed`` in
+       compressed scan, and the capture watchdog ends the run. With BUSY
+       clear, PULSE_CFG is written with another count for that domain from
+       the TAP or the APB, and the clock resumes 1 to 200 cycles after the
+       write (``+write_phase=early``) or at a random point from the start of
+       the write to a quarter past its length (``close``). The domain gives
+       exactly the P of the request at ``dom_clk``, counting the edges before
+       the stop and those from the resumed clock. No domain gives a
+       ``bist_clk`` edge after the stop, no other domain a capture edge, and
+       none a ``func_clk`` edge for 150 ``pclk`` cycles after the release. The
+       next run gives the new count in every capture and matches the model
+     - DR-14
      - Random cubes of 10 to 80 percent of a load's channel bits, encoded by
        the model, with INIT_CYCLES the mask code's count plus
        64 / ``NUM_CHANNELS``. Care bits are compared in the core. A cube
@@ -892,6 +906,10 @@ Plusargs
    * - ``+slices``, ``+sweep``
      - 1, 0
      - The points p of a sweep with p mod ``+slices`` equal to ``+sweep``
+   * - ``+write_phase``, ``+write_master``, ``+held_pulses``, ``+stop_after``
+     - random
+     - ``pulse_held``: the resume against the PULSE_CFG write, the master of
+       the write, PULSES of the held request and its edges before the stop
    * - ``+steps``, ``+step_ps``
      - 24, 1000
      - Offsets of the race sweeps
