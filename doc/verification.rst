@@ -638,12 +638,6 @@ The sweep tests print how often each outcome of their sweep occurred.
        resumed before or after (``+resume``), no domain pulses from
        ``func_clk`` for 150 ``pclk`` cycles, and a run matches the model
      - DR-14, CR-6, CR-7
-   * - ``cs_random``
-     - Random channel data over several patterns, with a half-length load, a
-       load of three extra shifts, and loads that rise 0, 1 or 2 cycles after
-       the earliest. L = 1, 16 and 4096, and low-toggle on
-     - compressed scan
-   * - ``cs_encode``
    * - ``pulse_held``
      - A domain's ``func_clk`` stops after 0 to P - 1 edges of its capture in
        the second window or load, in LBIST or with ``+compressed`` in
@@ -658,6 +652,12 @@ The sweep tests print how often each outcome of their sweep occurred.
        none a ``func_clk`` edge for 150 ``pclk`` cycles after the release. The
        next run gives the new count in every capture and matches the model
      - DR-14
+   * - ``cs_random``
+     - Random channel data over several patterns, with a half-length load, a
+       load of three extra shifts, and loads that rise 0, 1 or 2 cycles after
+       the earliest. L = 1, 16 and 4096, and low-toggle on
+     - compressed scan
+   * - ``cs_encode``
      - Random cubes of 10 to 80 percent of a load's channel bits, encoded by
        the model, with INIT_CYCLES the mask code's count plus
        64 / ``NUM_CHANNELS``. Care bits are compared in the core. A cube
@@ -900,16 +900,16 @@ Plusargs
    * - ``+fault_domain``, ``+stop_at``, ``+resume``, ``+long_window``
      - per test
      - Faulted domain, stop time, resume time or order, window of 2000 cycles
+   * - ``+write_phase``, ``+write_master``, ``+held_pulses``, ``+stop_after``
+     - random
+     - ``pulse_held``: the resume against the PULSE_CFG write, the master of
+       the write, PULSES of the held request and its edges before the stop
    * - ``+part``
      - all
      - One part of a sweep, as given in the table
    * - ``+slices``, ``+sweep``
      - 1, 0
      - The points p of a sweep with p mod ``+slices`` equal to ``+sweep``
-   * - ``+write_phase``, ``+write_master``, ``+held_pulses``, ``+stop_after``
-     - random
-     - ``pulse_held``: the resume against the PULSE_CFG write, the master of
-       the write, PULSES of the held request and its edges before the stop
    * - ``+steps``, ``+step_ps``
      - 24, 1000
      - Offsets of the race sweeps
