@@ -1429,6 +1429,28 @@ one fault of either table, and
 ``make mutants-hand MUTANTS_EXTRA=--plusarg=+design_assertions_off`` runs the
 hand-chosen rows with the design's assertions off.
 
+Two faults in the order of the flush flag and the armed state were also tried.
+Neither is a row, because no simulator test kills it at the seed it runs with.
+In the first the requester trusts armed in the cycle it first sees the flush
+closed (``can_issue`` takes ``link_next == LINK_READY`` in place of
+``link_ready``). A request is then stranded only when the armed bit arrives a
+cycle behind the flag, in a requester cycle longer than a ``bist_clk`` period,
+and the next two requester cycles are together shorter than two ``bist_clk``
+periods. Only then does the request reach the responder before it arms again,
+so no run with fixed clock periods can show the fault. With the latency drawn
+for each bit it fails ``request_never_stranded`` in ``access.apb`` and
+``access.tap``, and in ``unit/access_link`` at seeds 5, 9 and 23 of seeds 1 to
+40. It passes at seed 1, which the mutant runs use, and at all 40 seeds with
+``+slow_requester``. With one latency for both bits it passes the two proofs
+and every seed. In the second the responder clears the flag in the same cycle
+as armed (``!armed`` dropped from ``flush_clear``). It passes both proofs and
+every seed with either latency, because the requester reads armed only from the
+cycle after it sees the flush closed and the two bits arrive at most one cycle
+apart. Both faults also pass the 63 lines of ``dv/tests.list`` that run
+``reset_*``, ``engine_reset_*``, ``tap_reset_write``, ``apb_reset_timeout``,
+``access_late_ack``, ``cs_engine_reset`` or ``masters_race``, with either
+latency.
+
 Coverage
 --------
 
