@@ -1194,7 +1194,7 @@ changes only while nothing shifts or captures and no change is open. A capture
 request rises only in acknowledged test mode with done low, no fault and no
 shift, and is held until done rises or the domain is faulted. Shifting waits
 until the request and done are low or the domain is faulted. The pulse count
-is constant.
+can change at any ``bist_clk`` edge that ends a cycle without a request.
 
 .. list-table::
    :header-rows: 1
@@ -1214,6 +1214,9 @@ is constant.
    * - ``pulse_on_request``
      - The fast side starts a pulse train only for a request raised in the
        current test mode and not yet served
+   * - ``pulse_count_of_request``
+     - A pulse train starts with the count that stood in the first cycle of
+       its request
    * - ``fault_holds_ack``
      - The test acknowledge is low while the domain holds a capture fault
    * - ``capture_fault_not_early``

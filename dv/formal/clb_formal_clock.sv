@@ -71,7 +71,8 @@ module clb_formal_clock
   // rises only in acknowledged test mode with done low and no fault, and is
   // held until done rises or the domain is faulted, which also closes the
   // handshake. Shifting waits until the request and done are both low again.
-  // The pulse count holds still from the first step.
+  // The pulse count may change at any bist_clk edge that ends a cycle without
+  // a request, as a PULSE_CFG write may once a fault has released BUSY.
   logic                         test_mode;
   logic                         shift_en;
   logic                         capture_req;
@@ -104,10 +105,8 @@ module clb_formal_clock
     end
   end
 
-  always_ff @(posedge step_clk) begin
-    if (first_step) begin
-      pulse_count <= pulse_count_pin;
-    end
+  always_ff @(posedge bist_clk) begin
+    if (!capture_req) pulse_count <= pulse_count_pin;
   end
 
   // watchdog prescaler, shorter than in the top level
@@ -234,12 +233,16 @@ module clb_formal_clock
 
   assign pulse_start = u_controller.fast_state_q == FAST_PULSE && fast_state_step != FAST_PULSE;
 
+  // count in the first cycle of each request
+  logic [PULSE_FIELD_WIDTH-1:0] request_count;
+
   always_ff @(posedge step_clk) begin
     capture_req_step <= capture_req;
     fast_state_step  <= u_controller.fast_state_q;
     if (first_step || !engine_rst_n) request_unserved <= 1'b0;
     else if (capture_req && !capture_req_step) request_unserved <= 1'b1;
     else if (pulse_start || u_controller.fast_state_q == FAST_FUNCTIONAL) request_unserved <= 1'b0;
+    if (capture_req && !capture_req_step) request_count <= pulse_count;
   end
 
   localparam logic [2:0] FAST_TEST = 3'd2;
@@ -261,6 +264,10 @@ module clb_formal_clock
   pulse_on_request :
   assert property (@(posedge step_clk) first_step || !engine_rst_n || !pulse_start ||
                    request_unserved);
+
+  pulse_count_of_request :
+  assert property (@(posedge step_clk) first_step || !engine_rst_n || !pulse_start ||
+                   u_controller.pulses_left_q == request_count);
 
   fault_holds_ack :
   assert property (@(posedge step_clk) first_step || !done_fault || !test_ack);
@@ -303,6 +310,11 @@ module clb_formal_clock
   assert property (@(posedge step_clk) disable iff (first_step || !engine_rst_n)
       pulse_start |-> request_unserved)
   else $error("capture pulses without an open request of this test mode");
+
+  pulse_count_of_request :
+  assert property (@(posedge step_clk) disable iff (first_step || !engine_rst_n)
+      pulse_start |-> u_controller.pulses_left_q == request_count)
+  else $error("capture pulses counted from a count other than the request's");
 
   fault_holds_ack :
   assert property (@(posedge step_clk) disable iff (first_step) done_fault |-> !test_ack)
