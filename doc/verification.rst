@@ -358,14 +358,22 @@ before the clear. The parameters
 ``RAW_REQUESTER_RESET`` and ``PAYLOAD_HELD`` give the TAP wiring, with
 Test-Logic-Reset pulses among the requester resets. ``make test`` runs the
 bench in the APB wiring with ``+clb_sync_random +reset_rate=40
-+no_engine_reset`` (``UNIT_ARGS_access_link`` in the ``Makefile``).
++no_engine_reset`` (``UNIT_ARGS_access_link`` in the ``Makefile``). With the
+latency drawn for each bit, the bench was also run by hand in both wirings,
+with and without engine resets, at reset rates of 20, 40, 150 and 600, with
+``+slow_requester`` and with the full range of ratios, on 22 seeds (704 runs
+in the four-state simulator), and in Verilator in both wirings, with and
+without ``+slow_requester``, at reset rates of 40 and 150 on 10 seeds (80
+runs). Every run passed.
 
 ``dv/unit/access_first/tb_access_first.sv`` times the first request after 600
 short reset pulses, taking ``presetn``, Test-Logic-Reset and ``bist_rst_n`` in
 turn, against the bounds of the specification's table of the first access
 after a reset (11 A + 9 B, 10 A + 9 B and 19 A + 10 B). ``+requester_period``
 and ``+engine_period`` set A and B. ``make test`` runs it with A = 2 ns,
-B = 20 ns and ``+clb_sync_random``.
+B = 20 ns and ``+clb_sync_random``. With the latency drawn for each bit it was
+also run by hand on three seeds each at A and B of 4 and 2.5 ns, 20 and
+2.5 ns, 40 and 2.5 ns, 10 and 10 ns, and 3 and 7 ns, and met every bound.
 
 Tests
 -----
@@ -1100,7 +1108,9 @@ The proofs also define ``FORMAL``, under which ``clb_sync`` keeps the rule of
 its simulation model with the choice of each bit on an undriven wire that the
 proof flow makes a free input. Every bit of every synchronizer can so take two
 or three cycles, and two bits of one synchronizer can be seen one cycle out of
-step. The access and clock proofs read ``clb_sync`` and get this latency. The
+step. The access and clock proofs both get this latency, because the clock
+controller's two synchronizers each carry three handshake bits that can
+arrive apart in the same way as the flush flag and the armed state. The
 capture scheduler's harness holds no synchronizer.
 
 The access and clock harnesses make two unrelated clocks from the proof's
@@ -1322,6 +1332,13 @@ failed, unknown or unfinished proof. A depth counts proof steps.
 cover clock ratios up to 2 (3 for the clock controller), and the TAP at 50 MHz
 against a 400 MHz ``bist_clk`` lies outside that range. ``unit/access_link``
 runs the access harness at ratios up to 16.
+
+Every task of ``make formal`` has been run with the free latency of each
+synchronizer bit and passes. The two unbounded progress tasks have not been
+run with it. As a check that the proof reaches bits arriving apart, a copy of
+the requester that may issue in the cycle it sees the flush closed, instead of
+the cycle after, fails ``request_never_stranded`` in ``access.apb`` at step
+41, and passes when the choice of every bit is tied to the last stage.
 
 Mutants
 -------
