@@ -169,7 +169,7 @@ Clock domain crossings
      - ``bist_clk``
      - ``tck``, ``pclk``
      - one two-bit ``clb_sync`` (flag resets set), armed cleared before the
-       flag
+       flag and read a cycle after the flag
      - 625
    * - engine-reset flag
      - ``bist_rst_n``
@@ -252,9 +252,11 @@ it, even when an earlier flush request was cut short by a reset. For the
 synchronizer's depth after each clear the responder decides nothing on the
 flag, and it arms again once it sees the flag clear and the access request
 low. The requester synchronizes the flag together with the armed state, and
-the responder clears armed first, so a flush seen closed never comes with an
-armed state from before it. Until the flush has closed the requester trusts
-neither acknowledge nor armed. A write is therefore applied to every bit of
+the responder clears armed first. The requester reads armed only from the
+cycle after it has seen the flush closed, which covers the one cycle by which
+the two bits can arrive apart, so a closed flush is never taken with an armed
+state from before it. Until the flush has closed the requester trusts neither
+acknowledge nor armed. A write is therefore applied to every bit of
 its register in one ``bist_clk`` cycle or not at all, and a request dropped by
 the master's reset was executed once before the flush or never.
 

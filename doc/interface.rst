@@ -935,8 +935,11 @@ engine-reset flag, and issues nothing before the flush has closed:
    the flag from before the clear.
 
 The requester synchronizes the flag and the armed state in one synchronizer,
-and the responder clears its armed state before it clears the flag, so a flush
-seen closed never comes with an armed state from before it.
+and the responder clears its armed state one ``bist_clk`` cycle or more before
+it clears the flag. The requester reads armed only from the cycle after the one
+in which it first sees the flag clear, so an armed state from before the flush
+is never used, even where the two bits reach the requester one of its cycles
+apart.
 
 After an engine reset the responder's request synchronizer reads high and the
 responder stays unarmed until a flush has run, so no request issued before the
