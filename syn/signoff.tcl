@@ -83,7 +83,7 @@ foreach corner $::env(CORNERS) {
 # flush request through the engine's flush flag to its synchronizer
 # The timer passes a set or clear pin only with these arcs on, so they are
 # turned on for this report alone. No other crossing path ends at such a pin.
-set sta_preset_clear_arcs_enabled 1
+set ::sta_preset_clear_arcs_enabled 1
 foreach corner $::env(CORNERS) {
   foreach from {tck pclk} {
     set paths [find_timing_paths -corner $corner -path_delay max -sort_by_slack \
@@ -97,7 +97,7 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
-set sta_preset_clear_arcs_enabled 0
+set ::sta_preset_clear_arcs_enabled 0
 
 # signal nets with two or more pins, and those of them that have wires
 set nets 0
