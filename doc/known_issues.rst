@@ -101,6 +101,39 @@ Weaknesses
        reset. Clearing it once request and acknowledge are low, and then
        running the flush, keeps a second short pulse from being lost, which
        could otherwise stop that master for good.
+   * - The layout report gives the worst crossing path of each direction
+       between two clocks, not of each crossing of the specification's table.
+     - A synchronizer input and a held value that cross in the same direction
+       share one figure, which is checked against the bound that the timer
+       applies to the worse of the two.
+   * - The looser bounds of the payload, response and LBIST safe registers
+       are applied to the cells whose names match a pattern.
+     - A name that matches nothing fails ``make synth`` and ``make pnr``, but a
+       renamed register that matched a pattern by chance would get the looser
+       bound without a warning.
+   * - No minimum delay or hold check is applied to a crossing path.
+     - The clocks are unrelated, so no hold edge exists. A path faster than
+       the receiving flop's hold time only moves the sample by one cycle,
+       which the synchronizers allow for.
+   * - The per-bit synchronizer model lets two bits of one synchronizer
+       arrive one cycle out of order even where the first changed a whole
+       source cycle before the second.
+     - Silicon can reorder only bits that change near the same receiving
+       edge, so the model adds cases that cannot occur. It cannot hide a
+       fault, and the design passes with it.
+   * - A requester that trusted armed in the cycle it first sees the flush
+       closed is caught by the access proofs only.
+     - With the per-bit latency the fault needs a long requester cycle
+       followed by short ones. The access link bench keeps each epoch's clock
+       ratio steady, and neither it nor a top-level test caught the fault at
+       the seeds that ``make test`` runs (3 of 40 seeds of the bench did).
+   * - The access link bench prints ``TEST PASSED`` even after one of its
+       assertions has failed.
+     - The failure is recorded in the simulator's exit status, which
+       ``make test`` and ``make mutants`` read, but not in the log's last line.
+   * - The first-request bench has no cycle watchdog of its own.
+     - A hang there ends only at the test runner's time-out of 600 s, which
+       fails the run.
    * - ``reset_in_flush`` reaches the stranded access of the flush handshake
        without the flush flag only in narrow windows.
      - Against that handshake, the APB case with ``presetn`` twice failed one
