@@ -528,3 +528,57 @@ started the second change is listed first.
      - low
      - The timer counts a setup phase lost to the reset.
      - ``apb_reset_timeout``
+
+Review of the crossing bounds
+-----------------------------
+
+The bounds on every clock-domain crossing path, the synchronizer model that
+draws its extra cycle for each bit, and the watchdog prescaler's own unit were
+reviewed in the same way, by a reviewer with only the requirements, the
+specification and the change. The first row was a fault of release 1.1,
+found by recomputing the argument of the pulse count's bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R6-1
+     - A capture request is launched and ``func_clk[d]`` stops before the fast
+       side sees it. The capture watchdog reports the domain, the run ends and
+       BUSY falls, and PULSE_CFG is written. When the clock resumes, the fast
+       side loads the new count, with no synchronizer, at an edge unrelated to
+       the write, so the late capture gave 4 pulses where the held request
+       asked for 1, and a write near that edge could be taken mid-change.
+     - medium
+     - The slow side keeps its own copy of the count, which follows PULSE_CFG
+       while no launch is held and is frozen from the launch until done has
+       been seen. The fast side loads only the copy. The specification says
+       that a held request keeps the count it was raised with.
+     - ``unit/clock_controller`` (``held_count_rewrite``), ``pulse_held``,
+       clock proof ``pulse_count_of_request``
+   * - R6-2
+     - The bound on the flush request covers the path through the set of the
+       flush flag to the responder's flush synchronizer, but the timer passes
+       a set or clear pin only with its preset and clear arcs on, so the
+       layout report never timed that path.
+     - low
+     - The layout hook turns the arcs on for one report of that path from
+       ``tck`` and ``pclk`` at each corner, which ``make pnr`` checks against
+       the bound.
+     - ``make pnr``
+   * - R6-3
+     - The payload, response and LBIST safe registers get their bounds by a
+       name pattern. A pattern that matched nothing left the paths on the
+       tighter bound of the clocks and still passed, contrary to the
+       sign-off document.
+     - low
+     - A pattern that matches no register fails ``make synth`` and
+       ``make pnr``.
+     - a copy of the constraints with a renamed pattern, read by the timer
+       and by synthesis
+
