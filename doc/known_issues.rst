@@ -131,6 +131,12 @@ Weaknesses
        assertions has failed.
      - The failure is recorded in the simulator's exit status, which
        ``make test`` and ``make mutants`` read, but not in the log's last line.
+   * - ``reset_ratio`` checks the first APB access away from 250 MHz
+       ``pclk`` and 400 MHz ``bist_clk`` against a bound that it derives.
+     - The specification gives that access's PREADY cycle only at those
+       clocks. The test adds 4 A + 6 B and one cycle to the specification's
+       request bound, which at the nominal clocks gives 25 and 33 cycles
+       against 21 and 31, so a small overrun at other ratios could pass.
    * - The first-request bench has no cycle watchdog of its own.
      - A hang there ends only at the test runner's time-out of 600 s, which
        fails the run.
