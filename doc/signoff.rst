@@ -227,9 +227,10 @@ runs use the typical-corner cell models without timing.
 Results
 -------
 
-These figures were measured on the RTL of commit fdd20a3. Times are in
-picoseconds, areas in square micrometres. An insertion delay is given as the
-smallest and the largest over all domains and both edges.
+These figures were measured on the RTL and constraints of commit f879f26.
+Times are in picoseconds, areas in square micrometres. An insertion delay is
+given as the smallest and the largest over all domains and both edges, and
+each crossing of the other directions is printed by ``make pnr`` as well.
 
 .. list-table::
    :header-rows: 1
@@ -240,14 +241,25 @@ smallest and the largest over all domains and both edges.
      - Target
      - Make target
    * - Cells after synthesis
-     - 11,117
-     - 5,768
+     - 11,816
+     - 5,857
      - at most 12,000 and 6,000
      - ``make synth``
    * - Worst ``bist_clk`` setup slack at synthesis
-     - 483.0
-     - 669.5
+     - 619.0
+     - 423.8
      - at least 375 (15 percent)
+     - ``make synth``
+   * - Worst ``pclk``, ``tck`` and ``func_clk`` setup slack at synthesis
+     - 2,198.9, 3,326.4 and 574.3
+     - 2,019.5, 2,922.6 and 571.5
+     - not negative
+     - ``make synth``
+   * - Worst crossing slack at synthesis into ``bist_clk``, ``tck``, ``pclk``
+       and ``func_clk``
+     - 1,046.9, 452.5, 447.7 and 274.9
+     - 943.7, 441.8, 450.7 and 274.6
+     - not negative
      - ``make synth``
    * - Synthesized netlist equivalent to the RTL
      - yes
@@ -265,18 +277,18 @@ smallest and the largest over all domains and both edges.
      - passed
      - ``make synth-gate-test``
    * - Cells after layout, without fill and tap cells
-     - 13,286
-     - 6,969
+     - 14,008
+     - 6,891
      - none
      - ``make pnr``
    * - Cell area after layout
-     - 1,874.2
-     - 984.4
+     - 1,918.3
+     - 985.1
      - none
      - ``make pnr``
    * - Nets routed
-     - 14,000 of 14,000
-     - 7,227 of 7,227
+     - 14,722 of 14,722
+     - 7,149 of 7,149
      - all
      - ``make pnr``
    * - Router DRC violations
@@ -284,44 +296,62 @@ smallest and the largest over all domains and both edges.
      - 0
      - 0
      - ``make pnr``
-   * - Worst setup slack of clocked paths, WC and BC
-     - 562.20 and 790.53
-     - 595.80 and 810.04
+   * - Worst setup slack of the paths within each clock, WC and BC
+     - 570.30 and 790.13
+     - 551.76 and 794.66
      - not negative
      - ``make pnr``
-   * - Worst hold slack of clocked paths, WC and BC
-     - 58.66 and 28.16
-     - 50.50 and 22.98
+   * - Worst hold slack of the paths within each clock, WC and BC
+     - 66.51 and 28.86
+     - 54.42 and 24.19
      - not negative
      - ``make pnr``
    * - Worst setup and hold slack of every timed path, WC
-     - 77.13 and 58.66
-     - 89.12 and 50.50
+     - 79.23 and 65.13
+     - 91.11 and 54.42
      - not negative
      - ``make pnr``
    * - Worst setup and hold slack of every timed path, BC
-     - 140.35 and 22.18
-     - 146.26 and 21.89
+     - 140.73 and 22.40
+     - 147.24 and 20.28
      - not negative
      - ``make pnr``
+   * - Worst crossing, WC (``bist_clk`` to ``func_clk``), delay against
+       required time
+     - 181.12 against 462.84
+     - 171.05 against 467.51
+     - within the specification's bound
+     - ``make pnr``
+   * - Worst crossing, BC (``bist_clk`` to ``func_clk``), delay against
+       required time
+     - 84.28 against 486.21
+     - 78.81 against 486.84
+     - within the specification's bound
+     - ``make pnr``
+   * - Flush request through the flush flag, worst of ``tck`` and ``pclk``, WC
+       and BC
+     - 345.32 and 164.36 against 1,222.33 and 1,238.26
+     - 343.57 and 162.64 against 1,223.96 and 1,239.18
+     - within the specification's bound
+     - ``make pnr``
    * - ``dom_clk`` insertion delay from ``func_clk``, WC
-     - 89.76 to 122.87
-     - 89.57 to 110.88
+     - 90.13 to 120.77
+     - 86.32 to 108.89
      - within the specification's budget
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``func_clk``, BC
-     - 47.18 to 59.65
-     - 46.89 to 53.74
+     - 47.40 to 59.27
+     - 45.28 to 52.76
      - within the specification's budget
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``bist_clk``, WC
-     - 176.25 to 220.36
-     - 183.13 to 222.59
+     - 187.64 to 228.37
+     - 190.35 to 230.29
      - within the specification's budget
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``bist_clk``, BC
-     - 94.83 to 111.08
-     - 97.89 to 115.99
+     - 100.94 to 115.66
+     - 98.77 to 115.25
      - within the specification's budget
      - ``make pnr``
    * - Routed netlist equivalent to the RTL
@@ -330,7 +360,8 @@ smallest and the largest over all domains and both edges.
      - yes
      - ``make pnr-equiv``
 
-The layout of each build took a few minutes on four cores. The top-level
+The layout of both builds and the equivalence of their routed netlists took
+about five minutes on six cores. The top-level
 test ``lbist`` is the only one run on the synthesized netlists of this RTL,
 and the routed netlists were not simulated. Timing was not checked at the
 typical corner, and the GDS was not checked by a separate DRC or LVS run.
