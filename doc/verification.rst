@@ -1196,8 +1196,8 @@ Clock controller
 ``clb_formal_clock`` holds one ``clb_clock_controller`` with its gate, OR and
 reset wrappers, ``MAX_HALF_PERIOD`` 3, and a free input that can stop
 ``func_clk`` for any number of steps. The harness's ``clb_watchdog_prescaler``
-is set to tick every 4 ``bist_clk`` cycles and the watchdogs report on the fourth tick, so a report
-comes 12 to 15 cycles after the watchdog starts. A handshake's age counts
+is set to tick every 4 ``bist_clk`` cycles and the watchdogs report on the
+fourth tick, so a report comes 12 to 15 cycles after the watchdog starts. A handshake's age counts
 ``bist_clk`` cycles from its last edge, 1 in the first cycle after it. The
 sequencer side keeps the engine's rules. Test mode
 changes only while nothing shifts or captures and no change is open. A capture
@@ -1315,7 +1315,7 @@ failed, unknown or unfinished proof. A depth counts proof steps.
      - harness as described
      - abc pdr
      - unbounded
-     - all ten
+     - all eleven
    * - ``sequencer.prove``
      - harness as described
      - abc pdr
