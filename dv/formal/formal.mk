@@ -6,9 +6,12 @@ FORMAL_BENCHES := access clock sequencer
 
 .PHONY: formal formal-proofs formal-sims
 
-# every proof and bench runs even when an earlier one fails
+# every proof and bench runs even when an earlier one fails, side by side,
+# because each proof engine runs on one core
+FORMAL_JOBS ?= $(NPROC)
+
 formal:
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k formal-proofs formal-sims
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(FORMAL_JOBS) formal-proofs formal-sims
 
 formal-proofs: $(addprefix formal-proof-,$(FORMAL_TASKS))
 
