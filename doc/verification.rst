@@ -1278,8 +1278,9 @@ each ended by a domain fault.
 Proof tasks
 ~~~~~~~~~~~
 
-``make formal`` runs every task below and the three benches, and fails on a
-failed, unknown or unfinished proof. A depth counts proof steps.
+``make formal`` runs every task below and the three benches side by side, as
+many at once as the machine has cores, and fails on a failed, unknown or
+unfinished proof. A depth counts proof steps.
 
 .. list-table::
    :header-rows: 1
