@@ -5,7 +5,9 @@ UNITS := sequencer clock_controller access_link access_first
 BUILD_DIR := build
 NPROC := $(shell nproc)
 TEST_TIMEOUT ?= 600
-COMPILE_TIMEOUT ?= 1800
+# compiles and whole steps such as make formal, which took 25 minutes beside
+# the tests on eight cores
+COMPILE_TIMEOUT ?= 3600
 
 PYTHON := .venv/bin/python
 LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
