@@ -62,18 +62,19 @@ Weaknesses
    * - The unmasked-X half of ``x_sources`` runs only in the four-state
        simulator.
      - Verilator is two-state and cannot carry X.
-   * - ``progress_bounded`` of the access handshake is checked in
-       ``make formal`` to a bound of 144 steps only (``access.apb_progress``,
-       ``access.tap_progress``). The other seven access properties are
-       proved unbounded.
-     - The wait count can pass 64 only from about step 135, so the bound
-       reaches a late access only where the requester clock runs at nearly
-       its fastest rate. The unbounded tasks
-       (``make formal-proof-access.apb_progress_unbounded`` and
-       ``make formal-proof-access.tap_progress_unbounded``) take longer than
-       ``make formal`` can wait and stay outside it. The proofs cover clock
-       ratios up to 2 (3 for the clock controller), and wider ratios are
-       exercised by the access link bench only.
+   * - ``progress_bounded`` of the access handshake is proved unbounded only
+       with every synchronizer at its fixed latency. With the free latency of
+       each synchronizer bit it is checked to 144 steps in ``make formal``
+       (``access.apb_progress``, ``access.tap_progress``).
+     - The unbounded tasks (``make formal-proof-access.apb_progress_unbounded``
+       and ``make formal-proof-access.tap_progress_unbounded``), which stay
+       outside ``make formal``, proved it in 55 and 70 minutes with the fixed
+       latency. With the free latency both ran for 1 hour 45 minutes without an
+       answer and were stopped. The wait count can pass 64 only from about
+       step 135, so the bound reaches a late access only where the requester
+       clock runs at nearly its fastest rate. The proofs cover clock ratios up
+       to 2 (3 for the clock controller), and wider ratios are exercised by
+       the access link bench only.
    * - A payload cleared by a reset of its requester is seen only by a
        testbench check inside the block.
      - Such a payload would be a read of ID, which changes no register, and the

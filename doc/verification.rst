@@ -1329,17 +1329,25 @@ unfinished proof. A depth counts proof steps.
      - the three cover properties
 
 ``access.apb_progress_unbounded`` and ``access.tap_progress_unbounded`` prove
-``progress_bounded`` with abc pdr and stand outside ``make formal``. The proofs
-cover clock ratios up to 2 (3 for the clock controller), and the TAP at 50 MHz
-against a 400 MHz ``bist_clk`` lies outside that range. ``unit/access_link``
-runs the access harness at ratios up to 16.
+``progress_bounded`` with abc pdr and stand outside ``make formal``. Both were
+run to completion on the access link of this release with every synchronizer at
+its fixed latency of two cycles, as the proofs had it before the free latency
+of each bit came in. Each proved the property unbounded, the APB wiring in 55
+minutes (28 minutes of processor time) and the TAP wiring in 70 minutes (42),
+on a machine busy with other runs. With the free latency of each synchronizer
+bit both were started again and stopped without an answer after 1 hour 45
+minutes, so with that latency ``progress_bounded`` is checked only to the 144
+steps of ``make formal``. The proofs cover clock ratios up to 2 (3 for the
+clock controller), and the TAP at 50 MHz against a 400 MHz ``bist_clk`` lies
+outside that range. ``unit/access_link`` runs the access harness at ratios up
+to 16.
 
 Every task of ``make formal`` has been run with the free latency of each
-synchronizer bit and passes. The two unbounded progress tasks have not been
-run with it. As a check that the proof reaches bits arriving apart, a copy of
-the requester that may issue in the cycle it sees the flush closed, instead of
-the cycle after, fails ``request_never_stranded`` in ``access.apb`` at step
-41, and passes when the choice of every bit is tied to the last stage.
+synchronizer bit and passes. As a check that the proof reaches bits arriving
+apart, a copy of the requester that may issue in the cycle it sees the flush
+closed, instead of the cycle after, fails ``request_never_stranded`` in
+``access.apb`` at step 41, and passes when the choice of every bit is tied to
+the last stage.
 
 Mutants
 -------
@@ -1602,7 +1610,7 @@ Results
      - Make target
    * - Line and branch coverage of ``rtl/``, both builds merged
      - at least 90 percent
-     - 97.8 percent of 1,056 lines, 97.9 percent of 1,266 branches
+     - 97.8 percent of 1,062 lines, 97.9 percent of 1,273 branches
      - ``make coverage``
    * - Cover point bins
      - every bin in each build
