@@ -52,23 +52,23 @@ The tools are listed in `tools/README.rst`, which also says which tool runs each
 | `make ci` | all three, ending on one `N passed, N failed` line |
 | `make coverage` | line and branch coverage of `rtl/` merged from the Verilator runs of `make test`, failing below 90 percent, after a failed test or when data is missing |
 | `make ci-full` | `make ci` with coverage, formal proofs and mutants, again ending on one summary line |
-| `make synth` | synthesis of both builds at the ASAP7 slow corner, with cell count and worst setup slack of every clock |
-| `make pnr` | place and route of each build whole under the stock OpenROAD flow, WC and BC timing with the `dom_clk` insertion delay budgets, and the routed netlists' equivalence with the RTL (outside CI) |
+| `make synth` | synthesis of both builds at the ASAP7 slow corner, with cell count, worst setup slack of every clock and worst crossing slack into each clock |
+| `make pnr` | place and route of each build whole under the stock OpenROAD flow, WC and BC timing with the `dom_clk` insertion delay budgets and the crossing bounds, and the routed netlists' equivalence with the RTL (outside CI) |
 | `make synth-equiv`, `synth-gate-sim`, `synth-gate-test` | synthesized netlists of both builds against the RTL, through reset from unknown values, and in one `lbist` run of the top-level testbench |
 
 `make test` creates the Python environment in `.venv/` from `dv/py/requirements.txt` on first use. Top-level tests are listed in `dv/tests.list` and `dv/tests_bsr.list`, one run a line as `NAME BUILD SEED [PLUSARGS]`. Tests named in `dv/known_failures.list` still run and are reported, but do not fail the run. Lines excluded from coverage are listed in `dv/coverage_exclusions.list`, each with its reason. `.ci/run` runs `make ci-full` when the formal and mutant make fragments are present, and `make ci` otherwise.
 
 ## Release
 
-This is release 1.1 of the block. Both builds pass `make pnr` and the netlist checks on the RTL of this release, the known-issues list (`doc/known_issues.rst`) holds no failing test, missed target, data corruption or hang, and sign-off is described in `doc/signoff.rst`.
+This is release 1.2 of the block. Both builds pass `make pnr` and the netlist checks on the RTL and constraints of this release, the known-issues list (`doc/known_issues.rst`) holds no failing test, missed target, data corruption or hang, and sign-off is described in `doc/signoff.rst`.
 
-Release 1.1 differs from 1.0 as follows:
+Release 1.2 differs from 1.1 as follows:
 
-- The clock-controller watchdogs count ticks of one 64-cycle prescaler shared by every domain, and the sequencer finds the last pattern from its window index. The small build now meets its cell target. A watchdog reports 960 to 1023 `bist_clk` cycles after its edge instead of exactly 1023.
-- The flush acknowledge of the register-access handshake is a flag that the flush request sets in the engine, so a flush closes only on a flush that began after its request. Before, a reset of a requester in mid-flush could strand that master's accesses until its next reset, or serve an access that the reset had dropped after the flush. The first-access bounds after a reset are restated for it.
-- An APB transfer whose setup phase falls in the last cycle of `presetn` now ends with its time-out in cycle 256.
-- `make pnr` constrains and reports the insertion delay of every `dom_clk` from `func_clk[d]` and `bist_clk` against the specification's budget at both corners.
-- The testbench models `core_in` from the pins, and compressed-scan runs with live pads and boundary-scan updates check it. Reset tests compare the whole register file with the model after every cut, and a bound testbench check watches the held payload of each requester. Two hand-chosen payload faults run in `make mutants`. The access proofs are unbounded for seven of their eight properties, and two unit testbenches sweep the access link over wide clock ratios and time the first request after each reset.
+- Every clock-domain crossing path has a maximum delay in the specification, each with the ordering argument it keeps. `syn/clb.sdc` bounds these paths in place of the asynchronous clock groups and leaves hold across them untimed, and `make pnr` reports and checks the worst crossing of each direction, and the flush request through the flush flag, at both corners. Synthesis now optimizes the crossing paths, which costs cells in both builds.
+- A capture request held after a capture fault keeps the pulse count it was raised with. The clock controller's slow side holds a copy of the count from the launch until done has been seen. Before, a PULSE_CFG write after the fault had released BUSY changed the pulses of the late capture and could reach the fast side mid-change.
+- The synchronizer wrapper's simulation model draws its random extra cycle for each bit, and the proofs leave that choice free for each bit, so two bits of one synchronizer can be seen a cycle apart. The design needed no change for it.
+- The watchdog prescaler is a unit of its own, `clb_watchdog_prescaler`, so `clb_top` holds only instances and wires.
+- New top-level tests cut traffic with each reset at master clocks from 80 times slower to 12.5 times faster than `bist_clk` (`reset_ratio`), and write PULSE_CFG while a faulted capture is held (`pulse_held`). Both unbounded progress proofs of the access handshake have been run to completion with every synchronizer at its fixed latency and pass. With the free latency of each bit they were stopped undecided after 1 hour 45 minutes, so there progress stays bounded at 144 steps.
 
 ## Measured results
 
@@ -76,30 +76,32 @@ Each figure names the make target that measured it. Targets are those of the spe
 
 | result | target | large | small | measured by |
 |---|---|---|---|---|
-| standard cells after synthesis (ASAP7, slow corner) | at most 12,000 / 6,000 | 11,117 | 5,768 | `make synth` |
-| worst setup slack at synthesis, bist_clk at 400 MHz | at least 375 ps (15 % of the period) | 483.0 ps | 669.5 ps | `make synth` |
-| worst setup slack at synthesis, pclk at 250 MHz | 0 ps or more | 2,228.8 ps | 2,440.2 ps | `make synth` |
-| worst setup slack at synthesis, tck at 50 MHz | 0 ps or more | 3,330.2 ps | 2,922.6 ps | `make synth` |
-| worst setup slack at synthesis, func_clk at 1.0 GHz | 0 ps or more | 522.4 ps | 516.9 ps | `make synth` |
-| nets routed, router DRC violations | all, none | 14,000 of 14,000, 0 | 7,227 of 7,227, 0 | `make pnr` |
-| worst setup slack of clocked paths after routing, WC / BC | 0 ps or more | 562.20 / 790.53 ps | 595.80 / 810.04 ps | `make pnr` |
-| worst hold slack of clocked paths after routing, WC / BC | 0 ps or more | 58.66 / 28.16 ps | 50.50 / 22.98 ps | `make pnr` |
-| `dom_clk` insertion delay from `func_clk[d]`, BC min / WC max | 25 to 200 ps | 47.18 / 122.87 ps | 46.89 / 110.88 ps | `make pnr` |
-| `dom_clk` insertion delay from `bist_clk`, BC min / WC max | 50 to 400 ps | 94.83 / 220.36 ps | 97.89 / 222.59 ps | `make pnr` |
+| standard cells after synthesis (ASAP7, slow corner) | at most 12,000 / 6,000 | 11,816 | 5,857 | `make synth` |
+| worst setup slack at synthesis, bist_clk at 400 MHz | at least 375 ps (15 % of the period) | 619.0 ps | 423.8 ps | `make synth` |
+| worst setup slack at synthesis, pclk at 250 MHz | 0 ps or more | 2,198.9 ps | 2,019.5 ps | `make synth` |
+| worst setup slack at synthesis, tck at 50 MHz | 0 ps or more | 3,326.4 ps | 2,922.6 ps | `make synth` |
+| worst setup slack at synthesis, func_clk at 1.0 GHz | 0 ps or more | 574.3 ps | 571.5 ps | `make synth` |
+| worst crossing slack at synthesis against the specification's bounds | 0 ps or more | 274.9 ps (into func_clk) | 274.6 ps (into func_clk) | `make synth` |
+| nets routed, router DRC violations | all, none | 14,722 of 14,722, 0 | 7,149 of 7,149, 0 | `make pnr` |
+| worst setup slack of the paths within each clock after routing, WC / BC | 0 ps or more | 570.30 / 790.13 ps | 551.76 / 794.66 ps | `make pnr` |
+| worst hold slack of the paths within each clock after routing, WC / BC | 0 ps or more | 66.51 / 28.86 ps | 54.42 / 24.19 ps | `make pnr` |
+| worst crossing path after routing, delay against its required time (the bound less setup), WC / BC | within the specification's bound | 181.12 / 462.84 and 84.28 / 486.21 ps | 171.05 / 467.51 and 78.81 / 486.84 ps | `make pnr` |
+| `dom_clk` insertion delay from `func_clk[d]`, BC min / WC max | 25 to 200 ps | 47.40 / 120.77 ps | 45.28 / 108.89 ps | `make pnr` |
+| `dom_clk` insertion delay from `bist_clk`, BC min / WC max | 50 to 400 ps | 100.94 / 228.37 ps | 98.77 / 230.29 ps | `make pnr` |
 | synthesized and routed netlists equal to the RTL | proved | proved | proved | `make synth-equiv`, `make pnr-equiv` |
 | synthesized netlist leaves reset from unknown values with every control output known | yes | yes | yes | `make synth-gate-sim` |
 | `lbist` run on the synthesized netlist against the model | passes | passes | passes | `make synth-gate-test` |
 | isolated APB access, pclk cycles from PSEL | at most 10 | 10 | 10 | `make test` (`apb_latency`) |
 | back-to-back APB access, pclk cycles each | at most 14 | 12 | 12 | `make test` (`apb_latency`) |
-| first APB access after `presetn` / `bist_rst_n`, pclk cycles from PSEL | at most 21 / 31 | 12 to 16 / 19 to 26 (both builds, both simulators) | | `make test` (`reset_first_access`) |
+| first APB access after `presetn` / `bist_rst_n`, pclk cycles from PSEL | at most 21 / 31 | 12 to 16 / 20 to 26 (both builds, both simulators) | | `make test` (`reset_first_access`) |
 | worst chain input transition rate at update probability 1/8, 16,384 shifts | at most 7.5 % | 6.76 to 6.99 % | 6.62 to 6.71 % | `make test` (`low_toggle_rate`) |
 | mean chain input transition rate with low-toggle off | about 50 % | 49.98 to 50.00 % | 49.98 to 50.00 % | `make test` (`low_toggle_rate`) |
 | LBIST run length against 6 + S + P(L + 2S + W) + L | exact | every run | every run | `make test` (`lbist`, RUN_CYCLES) |
 | minimum phase separation of the phase shifter outputs (cycles) | at least 4,111 | 88,568,332,018,364 | 358,776,460,562,867 | `make test` (galois check) |
-| line and branch coverage of `rtl/` | at least 90 % | 97.8 % of 1,056 lines, 97.9 % of 1,266 branches (both builds merged) | | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90 % | 97.8 % of 1,062 lines, 97.9 % of 1,273 branches (both builds merged) | | `make coverage` |
 | cover points of the test plan | every bin hit | every bin hit in both builds | | `make coverage` |
 | drawn mutants of 30, hand-chosen faults of 2 | at most 2 survivors, every hand-chosen fault killed | 29 killed and 1 proved equivalent, both hand-chosen faults killed | | `make mutants` |
-| access-handshake proofs | every task passes | seven properties unbounded, progress bounded at 144 steps | | `make formal` |
-| `make ci-full` from a clean clone, 8 cores | half an hour | 20 minutes, 450 passed, 0 failed | | `.ci/run` |
+| access-handshake proofs | every task passes | seven properties unbounded, progress bounded at 144 steps (unbounded with fixed synchronizer latency, outside CI) | | `make formal` |
+| `make ci-full` from a clean clone, 8 cores | half an hour | 28 minutes, 536 passed, 0 failed | | `.ci/run` |
 
 `make pnr` lays out each build whole (both are under 40,000 cells) from one configuration, `syn/config.mk`, and one constraint file, `syn/clb.sdc`, shared by both builds.
