@@ -14,6 +14,10 @@ LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 
 MODEL_SOURCES := $(filter-out dv/model/model_selftest.c,$(wildcard dv/model/*.c))
 MODEL_DIR := $(BUILD_DIR)/model
+
+# the simulator's own count of failed assertions, which every testbench adds to its verdict
+SIM_ERRORS_C := dv/common/sim_errors_vpi.c
+SIM_ERRORS_VERILATOR := $(CURDIR)/dv/common/sim_errors_verilator.cpp
 MODEL_CFLAGS := -O2 -I dv/model
 
 # every verilator testbench counts line and branch coverage, so that make
@@ -86,11 +90,11 @@ venv: .venv/installed
 BENCHES := --bench tb dv/tests.list 'dv/tb/tb_{build}.f' tb \
 	--bench tb_bsr dv/tests_bsr.list 'dv/tb_bsr/tb_bsr_{build}.f' tb_bsr
 
-SIM_COMPILE_TEMPLATE = $(call sim_compile,$(MODEL_SOURCES))
-SIM_RUN_TEMPLATE = $(call sim_run,$(MODEL_SOURCES))
+SIM_COMPILE_TEMPLATE = $(call sim_compile,$(MODEL_SOURCES) $(SIM_ERRORS_C))
+SIM_RUN_TEMPLATE = $(call sim_run,$(MODEL_SOURCES) $(SIM_ERRORS_C))
 VERILATOR_COMPILE_TEMPLATE = mkdir -p $(VERILATOR_DIR) && verilator $(VERILATOR_SIM_FLAGS) \
 	-Mdir $(VERILATOR_DIR)/{bench}_{build} +incdir+{filedir} -f {filelist} --top-module {top} -o Vtb \
-	$(addprefix $(CURDIR)/,$(MODEL_SOURCES))
+	$(addprefix $(CURDIR)/,$(MODEL_SOURCES)) $(SIM_ERRORS_VERILATOR)
 VERILATOR_RUN_TEMPLATE = $(VERILATOR_DIR)/{bench}_{build}/Vtb \
 	+verilator+seed+{seed} {random_state} +test={test} {plusargs} \
 	+verilator+coverage+file+$(COVERAGE_DATA)/{id}.dat
@@ -102,10 +106,10 @@ UNIT_ARGS_access_link := +clb_sync_random +reset_rate=40 +no_engine_reset
 # the first-request bench times each reset with the requester ten times as fast as bist_clk
 UNIT_ARGS_access_first := +clb_sync_random
 
-unit_sim = $(call sim_unit,$(call unit_list,$(1)),$(call unit_top,$(1)),$(UNIT_ARGS_$(1)))
+unit_sim = $(call sim_unit,$(call unit_list,$(1)),$(call unit_top,$(1)),$(UNIT_ARGS_$(1)) $(SIM_ERRORS_C))
 unit_verilator = mkdir -p $(VERILATOR_DIR) && verilator $(VERILATOR_SIM_FLAGS) \
 	-Mdir $(VERILATOR_DIR)/unit_$(1) +incdir+$(dir $(call unit_list,$(1))) -f $(call unit_list,$(1)) \
-	--top-module $(call unit_top,$(1)) -o Vunit \
+	--top-module $(call unit_top,$(1)) -o Vunit $(SIM_ERRORS_VERILATOR) \
 	&& $(VERILATOR_DIR)/unit_$(1)/Vunit $(UNIT_ARGS_$(1)) +verilator+coverage+file+$(COVERAGE_DATA)/unit_$(1)_verilator.dat
 
 # ONLY=REGEX runs just the runs and checks whose names match, for example ONLY='^lbist/small/'

@@ -24,4 +24,4 @@ formal-proof-%:
 
 formal-sim-%:
 	@mkdir -p $(FORMAL_DIR)
-	$(call sim_unit,dv/formal/tb_formal_$*.f,tb_formal_$*)
+	$(call sim_unit,dv/formal/tb_formal_$*.f,tb_formal_$*,$(SIM_ERRORS_C))

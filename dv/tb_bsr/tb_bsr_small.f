@@ -1,6 +1,7 @@
 -f rtl/clb_small.f
 +define+CLB_SMALL
 +incdir+dv/tb_bsr
+dv/common/sim_errors_pkg.sv
 dv/tb_bsr/clb_bsr_model_dpi_pkg.sv
 dv/tb_bsr/tb_bsr_pkg.sv
 dv/tb_bsr/tb_bsr_receiver.sv

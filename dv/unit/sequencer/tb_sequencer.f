@@ -6,4 +6,5 @@ rtl/clb_csr.sv
 rtl/clb_sequencer.sv
 rtl/clb_xmask.sv
 rtl/clb_compactor.sv
+dv/common/sim_errors_pkg.sv
 dv/unit/sequencer/tb_sequencer.sv
