@@ -101,7 +101,8 @@ synth-gate-test: $(addprefix synth-gate-test-,$(BUILDS))
 synth-gate-test-large synth-gate-test-small: synth-gate-test-%: synth-%
 	@mkdir -p $(SYNTH_DIR)/gate_test_$*
 	poppy sim -nospecify $(GATE_DEFINE_$*) +incdir+dv/tb rtl/clb_pkg.sv $(SYNTH_DIR)/clb_$*/clb_$*.v $(GATE_CELLS) \
-		dv/tb/clb_model_dpi_pkg.sv dv/tb/tb_core.sv dv/tb/tb.sv $(MODEL_SOURCES) \
+		dv/common/sim_errors_pkg.sv dv/tb/clb_model_dpi_pkg.sv dv/tb/tb_core.sv dv/tb/tb.sv \
+		$(MODEL_SOURCES) $(SIM_ERRORS_C) \
 		--top tb --seed $(GATE_TEST_SEED) +test=$(GATE_TEST) > $(SYNTH_DIR)/gate_test_$*/sim.log 2>&1 \
 		|| { tail -n 20 $(SYNTH_DIR)/gate_test_$*/sim.log; exit 1; }
 	@grep -q '^TEST PASSED' $(SYNTH_DIR)/gate_test_$*/sim.log || { tail -n 20 $(SYNTH_DIR)/gate_test_$*/sim.log; exit 1; }
