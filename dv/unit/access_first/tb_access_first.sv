@@ -3,6 +3,7 @@
 module tb_access_first;
 
   import clb_pkg::*;
+  import sim_errors_pkg::*;
 
   int unsigned requester_period = 2000;
   int unsigned engine_period = 20000;
@@ -115,13 +116,15 @@ module tb_access_first;
     longint bound;
     longint released;
     longint latency;
-    longint worst_kind   [3];
+    longint worst_kind         [3];
     bit     engine_reset;
     int     kind;
+    int     assertion_failures;
 
     void'($value$plusargs("requester_period=%d", requester_period));
     void'($value$plusargs("engine_period=%d", engine_period));
     void'($value$plusargs("resets=%d", resets));
+    if (sim_errors_watch() == 0) $fatal(1, "TEST FAILED access_first: no assertion is watched");
 
     #(4 * (engine_period + requester_period));
     presetn    = 1'b1;
@@ -146,15 +149,47 @@ module tb_access_first;
       if (latency > bound) begin
         errors++;
         if (errors < 5)
-          $error("first request %0d ps after reset kind %0d, bound %0d ps", latency, kind, bound);
+          $display("first request %0d ps after reset kind %0d, bound %0d ps", latency, kind, bound);
       end
     end
 
     $display("worst first request after presetn %0d ps, Test-Logic-Reset %0d ps, bist_rst_n %0d ps",
              worst_kind[0], worst_kind[1], worst_kind[2]);
-    if (errors != 0) $fatal(1, "TEST FAILED access_first: %0d of %0d late", errors, 3 * resets);
+    assertion_failures = sim_errors_seen();
+    if (errors + assertion_failures != 0)
+      $fatal(
+          1,
+          "TEST FAILED access_first: %0d of %0d late, %0d assertion failures",
+          errors,
+          3 * resets,
+          assertion_failures
+      );
     $display("TEST PASSED access_first");
     $finish;
+  end
+
+  // watchdog
+  // The limit is 200 cycles of the slower clock for each reset pulse. A pulse
+  // whose first request meets its bound takes at most 72.
+  initial begin
+    int unsigned max_cycles;
+    string       clock_name;
+
+    void'($value$plusargs("requester_period=%d", requester_period));
+    void'($value$plusargs("engine_period=%d", engine_period));
+    void'($value$plusargs("resets=%d", resets));
+    max_cycles = 200 * (3 * resets + 1);
+    if (engine_period > requester_period) begin
+      clock_name = "bist_clk";
+      repeat (max_cycles) @(posedge bist_clk);
+    end else begin
+      clock_name = "pclk";
+      repeat (max_cycles) @(posedge pclk);
+    end
+    $fatal(
+        1,
+        "TEST FAILED access_first: watchdog after %0d %s cycles, %0d late, %0d assertion failures",
+        max_cycles, clock_name, errors, sim_errors_seen());
   end
 
 endmodule
