@@ -1,6 +1,7 @@
 module tb_formal_access;
 
   import clb_pkg::*;
+  import sim_errors_pkg::*;
 
   localparam int unsigned STEPS = 40000;
 
@@ -55,7 +56,12 @@ module tb_formal_access;
   end
 
   initial begin
+    int unsigned check_failures = 0;
+    int unsigned assertion_failures;
+
     void'($value$plusargs("track_after=%d", track_after));
+    if (sim_errors_watch() == 0) $fatal(1, "TEST FAILED tb_formal_access: no assertion is watched");
+
     repeat (STEPS) begin
       #5 step_clk = 1'b1;
       #5 step_clk = 1'b0;
@@ -63,7 +69,20 @@ module tb_formal_access;
     end
     $display("tracked access taken %0d, executions %0d, reset seen %0d", u_harness.tracked_taken,
              u_harness.executions, u_harness.any_reset_seen);
-    $display("PASS tb_formal_access");
+    if (!u_harness.tracked_taken) begin
+      $display("no tracked access taken");
+      check_failures++;
+    end
+
+    assertion_failures = sim_errors_seen();
+    if (check_failures + assertion_failures != 0)
+      $fatal(
+          1,
+          "TEST FAILED tb_formal_access: %0d assertion failures, %0d failed checks",
+          assertion_failures,
+          check_failures
+      );
+    $display("TEST PASSED tb_formal_access");
     $finish;
   end
 

@@ -1,6 +1,7 @@
 module tb_formal_clock;
 
   import clb_pkg::*;
+  import sim_errors_pkg::*;
 
   localparam int unsigned STEPS = 40000;
 
@@ -82,6 +83,11 @@ module tb_formal_clock;
   end
 
   initial begin
+    int unsigned check_failures = 0;
+    int unsigned assertion_failures;
+
+    if (sim_errors_watch() == 0) $fatal(1, "TEST FAILED tb_formal_clock: no assertion is watched");
+
     repeat (STEPS) begin
       #5 step_clk = 1'b1;
       #5 step_clk = 1'b0;
@@ -89,9 +95,24 @@ module tb_formal_clock;
     $display("slow gate openings %0d, capture openings %0d", slow_openings, capture_openings);
     $display("capture faults %0d, mode faults %0d, requests dropped on leaving %0d",
              capture_faults, mode_faults, dropped_requests);
-    if (slow_openings == 0 || capture_openings == 0) $error("no shift or no capture reached");
-    if (capture_faults == 0 || mode_faults == 0) $error("no watchdog fault reached");
-    $display("PASS tb_formal_clock");
+    if (slow_openings == 0 || capture_openings == 0) begin
+      $display("no shift or no capture reached");
+      check_failures++;
+    end
+    if (capture_faults == 0 || mode_faults == 0) begin
+      $display("no watchdog fault reached");
+      check_failures++;
+    end
+
+    assertion_failures = sim_errors_seen();
+    if (check_failures + assertion_failures != 0)
+      $fatal(
+          1,
+          "TEST FAILED tb_formal_clock: %0d assertion failures, %0d failed checks",
+          assertion_failures,
+          check_failures
+      );
+    $display("TEST PASSED tb_formal_clock");
     $finish;
   end
 

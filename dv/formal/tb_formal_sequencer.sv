@@ -1,6 +1,7 @@
 module tb_formal_sequencer;
 
   import clb_pkg::*;
+  import sim_errors_pkg::*;
 
   localparam int unsigned NUM_DOMAINS = 2;
   localparam int unsigned CYCLES = 40000;
@@ -70,14 +71,32 @@ module tb_formal_sequencer;
   end
 
   initial begin
+    int unsigned check_failures = 0;
+    int unsigned assertion_failures;
+
     capture_done = '0;
+    if (sim_errors_watch() == 0)
+      $fatal(1, "TEST FAILED tb_formal_sequencer: no assertion is watched");
+
     repeat (CYCLES) begin
       #5 clk = 1'b1;
       #5 clk = 1'b0;
     end
     $display("capture requests %0d", requests);
-    if (requests == 0) $error("no capture request reached");
-    $display("PASS tb_formal_sequencer");
+    if (requests == 0) begin
+      $display("no capture request reached");
+      check_failures++;
+    end
+
+    assertion_failures = sim_errors_seen();
+    if (check_failures + assertion_failures != 0)
+      $fatal(
+          1,
+          "TEST FAILED tb_formal_sequencer: %0d assertion failures, %0d failed checks",
+          assertion_failures,
+          check_failures
+      );
+    $display("TEST PASSED tb_formal_sequencer");
     $finish;
   end
 
