@@ -2,6 +2,7 @@
 /* verilator lint_off ZERODLY */
 module tb_clock_controller;
   import clb_pkg::*;
+  import sim_errors_pkg::*;
 
   localparam int unsigned TICK_CYCLES = CLOCK_WATCHDOG_TICK_CYCLES;
   localparam int unsigned WATCHDOG_TICKS = CLOCK_WATCHDOG_TICKS;
@@ -19,6 +20,9 @@ module tb_clock_controller;
   // PULSE_CFG rewrites around the resume of a held request, from several bist_clk cycles before
   // it, at the resume edge, one to four func_clk periods after it, and at a random point
   localparam int unsigned REWRITE_PHASES = 7;
+
+  // a round takes up to about 14,000 bist_clk cycles
+  localparam int unsigned ROUND_WATCHDOG_CYCLES = 50_000;
 
   // watchdogs and the prescaler phases of their starts
   typedef enum int {
@@ -502,6 +506,32 @@ module tb_clock_controller;
   end
 
   always @(posedge capture_done) done_rises++;
+
+  // run watchdog
+  int unsigned rounds;
+  int unsigned bist_cycle_count = 0;
+
+  function automatic string error_summary();
+    int unsigned assertion_failures;
+    assertion_failures = sim_errors_seen();
+    return $sformatf(
+        "%0d errors, %0d from assertions and %0d from the bench's checks",
+        assertion_failures + log.errors,
+        assertion_failures,
+        log.errors
+    );
+  endfunction
+
+  always @(posedge bist_clk) begin
+    bist_cycle_count++;
+    if (bist_cycle_count == rounds * ROUND_WATCHDOG_CYCLES)
+      $fatal(
+          1,
+          "TEST FAILED clock_controller: watchdog after %0d bist_clk cycles, %s",
+          bist_cycle_count,
+          error_summary()
+      );
+  end
 
   // helpers
   function automatic int unsigned bist_period();
@@ -1023,9 +1053,12 @@ module tb_clock_controller;
 
   initial begin
     int unsigned seed;
-    int unsigned rounds;
+    int unsigned assertions;
     plan = new();
-    log  = new();
+    log = new();
+    assertions = sim_errors_watch();
+    if (assertions == 0)
+      $fatal(1, "TEST FAILED clock_controller: no assertion of the design can be watched");
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 24;
     glitch_armed  = 1'b0;
@@ -1077,8 +1110,10 @@ module tb_clock_controller;
       log.expect_true(log.ends_reached[kind][0] != 0 && log.ends_reached[kind][1] != 0, {
                       watch.name(), ": an end of the report range not reached"});
     end
-    $display("checks %0d, errors %0d", log.checks, log.errors);
-    if (log.errors != 0) $fatal(1, "TEST FAILED clock_controller");
+    $display("checks %0d, errors %0d, assertion failures %0d, bist_clk cycles %0d", log.checks,
+             log.errors, sim_errors_seen(), bist_cycle_count);
+    if (log.errors + sim_errors_seen() != 0)
+      $fatal(1, "TEST FAILED clock_controller: %s", error_summary());
     $display("TEST PASSED clock_controller");
     $finish;
   end

@@ -2,6 +2,7 @@ module tb_sequencer;
   timeunit 1ps; timeprecision 1ps;
 
   import clb_pkg::*;
+  import sim_errors_pkg::*;
 
   localparam int unsigned NUM_CHAINS = 128;
   localparam int unsigned NUM_CHANNELS = 4;
@@ -9,6 +10,7 @@ module tb_sequencer;
   localparam int unsigned HALF_PERIOD = 1250;
   localparam int unsigned FAULT_DELAY = 20;
   localparam int unsigned MAX_RUN_CYCLES = 20000;
+  localparam int unsigned WATCHDOG_CYCLES = 100_000;
   localparam int unsigned CODE_WIDTH = mask_code_width(NUM_CHAINS);
 
   typedef logic [NUM_DOMAINS-1:0] domain_mask_t;
@@ -486,6 +488,8 @@ module tb_sequencer;
   int unsigned tests_failed = 0;
   int unsigned errors = 0;
   int unsigned checks = 0;
+  int unsigned check_errors = 0;
+  int unsigned assertions_before = 0;
   string       test_name;
 
   function automatic void expect_true(bit condition, string what);
@@ -729,11 +733,30 @@ module tb_sequencer;
                 "cycle %0d request raised after the run ended", n));
   endfunction
 
+  function automatic string error_summary();
+    int unsigned assertion_failures;
+    int unsigned bench_errors;
+    assertion_failures = sim_errors_seen();
+    bench_errors = check_errors + errors;
+    return $sformatf(
+        "%0d errors, %0d from assertions and %0d from the bench's checks",
+        assertion_failures + bench_errors,
+        assertion_failures,
+        bench_errors
+    );
+  endfunction
+
+  // assertion failures count against the test that was running
   task automatic finish_test();
-    if (errors == 0) tests_passed++;
+    int unsigned assertion_failures;
+    assertion_failures = sim_errors_seen() - assertions_before;
+    assertions_before  = sim_errors_seen();
+    if (errors + assertion_failures == 0) tests_passed++;
     else tests_failed++;
-    $display("%s %s (%0d checks, %0d errors)", errors == 0 ? "PASS" : "FAIL", test_name, checks,
-             errors);
+    $display("%s %s (%0d checks, %0d errors, %0d assertion failures)",
+             errors + assertion_failures == 0 ? "PASS" : "FAIL", test_name, checks, errors,
+             assertion_failures);
+    check_errors += errors;
     errors = 0;
     checks = 0;
     slow_domains = '0;
@@ -1559,11 +1582,24 @@ module tb_sequencer;
     finish_test();
   endtask
 
+  // run watchdog
+  int unsigned clk_cycles = 0;
+
+  always @(posedge clk) begin
+    clk_cycles++;
+    if (clk_cycles == WATCHDOG_CYCLES)
+      $fatal(
+          1, "TEST FAILED sequencer: watchdog after %0d clk cycles, %s", clk_cycles, error_summary()
+      );
+  end
+
   initial begin
     run_config c;
     bit        pin  [$];
     int        seed;
 
+    if (sim_errors_watch() == 0)
+      $fatal(1, "TEST FAILED sequencer: no assertion of the design can be watched");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     reset_dut();
@@ -1784,8 +1820,10 @@ module tb_sequencer;
     command_test_mode_race(1);
     command_mode_change_open();
 
-    $display("sequencer: %0d passed, %0d failed", tests_passed, tests_failed);
-    if (tests_failed != 0) $fatal(1, "TEST FAILED sequencer");
+    $display("sequencer: %0d passed, %0d failed, %0d clk cycles", tests_passed, tests_failed,
+             clk_cycles);
+    if (check_errors + errors + sim_errors_seen() != 0)
+      $fatal(1, "TEST FAILED sequencer: %s", error_summary());
     $display("TEST PASSED sequencer");
     $finish;
   end
