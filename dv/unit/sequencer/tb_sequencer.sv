@@ -10,7 +10,7 @@ module tb_sequencer;
   localparam int unsigned HALF_PERIOD = 1250;
   localparam int unsigned FAULT_DELAY = 20;
   localparam int unsigned MAX_RUN_CYCLES = 20000;
-  localparam int unsigned WATCHDOG_CYCLES = 100_000;
+  localparam int unsigned WATCHDOG_CYCLES = 50_000;
   localparam int unsigned CODE_WIDTH = mask_code_width(NUM_CHAINS);
 
   typedef logic [NUM_DOMAINS-1:0] domain_mask_t;
