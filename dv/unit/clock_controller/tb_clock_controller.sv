@@ -926,9 +926,11 @@ module tb_clock_controller;
     @(posedge bist_clk);
     capture_req <= 1'b1;
 
-    // A hold of many ticks checks that the falling edge restarts the watchdog.
+    // A hold of many ticks checks that the falling edge restarts the watchdog. The alignment to
+    // a tick below can add up to TICK_CYCLES, and the whole hold must end before the request's
+    // own watchdog can report.
     if ($urandom_range(1, 0) == 1) bist_cycles($urandom_range(20, 1));
-    else bist_cycles($urandom_range(REPORT_EARLIEST - 8, TICK_CYCLES));
+    else bist_cycles($urandom_range(REPORT_EARLIEST - 8 - TICK_CYCLES, TICK_CYCLES));
     past_watchdog = $urandom_range(1, 0) == 1;
     if (past_watchdog) start_edge(WATCH_FALL);
     else @(posedge bist_clk);
