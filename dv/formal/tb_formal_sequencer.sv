@@ -59,7 +59,9 @@ module tb_formal_sequencer;
     scan_in <= 1'($urandom);
     signature <= {$urandom, $urandom};
     test_ack <= '1;
-    done_fault <= ($urandom % 3000) == 0 ? NUM_DOMAINS'($urandom) : '0;
+    // a clock controller holds its fault until done has fallen
+    done_fault <= (done_fault & capture_done) |
+        (($urandom % 3000) == 0 ? NUM_DOMAINS'($urandom) : '0);
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       if (($urandom % 4) == 0) capture_done[d] <= u_harness.capture_req[d];
       fast_idle[d] <= !capture_done[d] && !u_harness.capture_req[d];
