@@ -288,6 +288,42 @@ module clb_formal_access
       u_requester.u_flush_ack_sync.stage[1] == 2'b00 &&
       u_requester.u_flush_ack_sync.use_extra == 2'b01;
 
+  // handshake state for the progress lemmas
+  // The encodings mirror the requester's link states and request owners.
+  localparam logic [1:0] LINK_READY = 2'd0;
+  localparam logic [1:0] LINK_RECOVER = 2'd1;
+  localparam logic [1:0] LINK_FLUSH = 2'd2;
+  localparam logic [1:0] LINK_RELEASE = 2'd3;
+  localparam logic [1:0] OWNER_NONE = 2'd0;
+  localparam logic [1:0] OWNER_ACCESS = 2'd1;
+  localparam logic [1:0] OWNER_INVALID = 2'd3;
+
+  logic [1:0] link_state;
+  logic       engine_reset_flagged;
+  logic       flush_ack_bits_clear;
+  logic       ready_without_flag;
+  logic       handshake_idle;
+
+  assign link_state = u_requester.link_state;
+
+  // engine reset not yet recovered from
+  assign engine_reset_flagged = u_requester.reset_flag ||
+      u_requester.u_reset_flag_sync.stage != '0 || engine_in_reset;
+
+  // An extra flop is seen only while its bit selects it, so a stale value in
+  // an unselected one is allowed.
+  assign flush_ack_bits_clear = !u_responder.flush_pending &&
+      u_requester.u_flush_ack_sync.stage[0][1] == 1'b0 &&
+      u_requester.u_flush_ack_sync.stage[1][1] == 1'b0 &&
+      !(u_requester.u_flush_ack_sync.extra[1] && u_requester.u_flush_ack_sync.use_extra[1]);
+
+  assign ready_without_flag = link_state == LINK_READY && !engine_reset_flagged;
+
+  assign handshake_idle = !engine_ack && u_requester.u_ack_sync.stage == '0 &&
+      !(u_requester.u_ack_sync.extra && u_requester.u_ack_sync.use_extra) &&
+      u_responder.u_req_sync.stage == '0 &&
+      !(u_responder.u_req_sync.extra && u_responder.u_req_sync.use_extra);
+
   // tracked access, requester side
   access_req_t                  tracked_payload = '0;
   logic                         tracked_open = 1'b0;
@@ -484,11 +520,174 @@ module clb_formal_access
       tracked_open |-> wait_cycles <= WAIT_WIDTH'(PROGRESS_LIMIT))
   else $error("access open past the progress limit");
 
+  // progress lemmas
+  tracked_open_pending :
+  assert property (@(posedge requester_clk) tracked_open |-> tracked_taken && pending)
+  else $error("tracked access open without a pending access");
+
+  requester_hold_range :
+  assert property (@(posedge requester_clk) requester_hold < HOLD_WIDTH'(MAX_HALF_PERIOD))
+  else $error("requester clock held past its half period");
+
+  engine_hold_range :
+  assert property (@(posedge requester_clk) engine_hold < HOLD_WIDTH'(MAX_HALF_PERIOD))
+  else $error("engine clock held past its half period");
+
+  engine_reset_sync_ordered :
+  assert property (@(posedge bist_clk) u_engine_reset_sync.stage != 2'b10)
+  else $error("engine reset synchronizer out of order");
+
+  owner_with_request :
+  assert property (@(posedge requester_clk) disable iff (!requester_rst_n)
+      (u_requester.owner != OWNER_NONE) == engine_req && u_requester.owner != OWNER_INVALID)
+  else $error("request owner out of step with the request");
+
+  owned_request_pending :
+  assert property (@(posedge requester_clk) disable iff (!requester_rst_n)
+      u_requester.owner == OWNER_ACCESS |-> pending)
+  else $error("request owned by an access that is not pending");
+
+  request_in_ready :
+  assert property (@(posedge requester_clk) disable iff (!requester_rst_n)
+      engine_req |-> link_state == LINK_READY)
+  else $error("request outside the ready link state");
+
+  orphan_awaits_recovery :
+  assert property (@(posedge requester_clk) disable iff (!requester_rst_n)
+      u_requester.orphan |-> pending && !engine_req &&
+      (link_state == LINK_RECOVER || (link_state == LINK_READY && engine_in_reset)))
+  else $error("cut request left outside its recovery");
+
+  flush_request_in_flush :
+  assert property (@(posedge requester_clk) disable iff (!requester_rst_n)
+      engine_flush_req == (link_state == LINK_FLUSH))
+  else $error("flush request out of step with the link state");
+
+  flush_flag_in_flush :
+  assert property (@(posedge requester_clk) disable iff (!requester_rst_n)
+      link_state == LINK_FLUSH |-> u_responder.flush_pending)
+  else $error("flush flag low during a flush");
+
+  flush_closed_when_ready :
+  assert property (@(posedge requester_clk) disable iff (!requester_rst_n)
+      link_state == LINK_READY || link_state == LINK_RECOVER |-> flush_ack_bits_clear)
+  else $error("flush flag still on its way with the link ready");
+
+  ready_after_flush :
+  assert property (@(posedge requester_clk) disable iff (!requester_rst_n)
+      ready_without_flag |-> u_responder.flush_seen && engine_rst_n)
+  else $error("link ready before the responder has seen a flush");
+
+  armed_after_flush_seen :
+  assert property (@(posedge bist_clk) disable iff (!engine_rst_n)
+      engine_armed |-> u_responder.flush_seen)
+  else $error("responder armed without a flush");
+
+  ack_when_armed :
+  assert property (@(posedge bist_clk) disable iff (!engine_rst_n) engine_ack |-> engine_armed)
+  else $error("acknowledge at an unarmed responder");
+
+  flush_sync_empty :
+  assert property (@(posedge bist_clk) disable iff (!engine_rst_n)
+      !u_responder.flush_pending && u_responder.fresh |->
+      u_responder.u_flush_sync.stage == '0 &&
+      !(u_responder.u_flush_sync.extra && u_responder.u_flush_sync.use_extra))
+  else $error("flush flag still in its synchronizer after the blank");
+
+  armed_outside_blank :
+  assert property (@(posedge bist_clk) disable iff (!engine_rst_n)
+      engine_armed && !u_responder.flush_pending |-> u_responder.fresh)
+  else $error("responder armed during the blank");
+
+  armed_seen_is_current :
+  assert property (@(posedge requester_clk) disable iff (!requester_rst_n)
+      ready_without_flag && u_requester.armed_sync |-> engine_armed)
+  else $error("requester sees an armed state that the responder has left");
+
+  issued_when_armed :
+  assert property (@(posedge requester_clk) disable iff (!requester_rst_n)
+      ready_without_flag && engine_req |-> engine_armed)
+  else $error("request issued to an unarmed responder");
+
+  idle_handshake_settled :
+  assert property (@(posedge requester_clk) disable iff (!requester_rst_n)
+      ready_without_flag && !engine_req && !u_requester.ack_sync && engine_armed |-> handshake_idle)
+  else $error("idle handshake with a request or acknowledge on its way");
+
   completed_after_requester_cut :
   cover property (@(posedge requester_clk) report_ok && tracked_after_cut[CUT_REQUESTER]);
 
   completed_after_engine_cut :
   cover property (@(posedge requester_clk) report_ok && tracked_after_cut[CUT_ENGINE]);
+`endif
+
+  // progress lemmas for the proof
+`ifdef PROGRESS_LEMMAS
+  tracked_open_pending :
+  assert property (@(posedge requester_clk) !tracked_open || (tracked_taken && pending));
+
+  requester_hold_range :
+  assert property (@(posedge requester_clk) requester_hold < HOLD_WIDTH'(MAX_HALF_PERIOD));
+
+  engine_hold_range :
+  assert property (@(posedge requester_clk) engine_hold < HOLD_WIDTH'(MAX_HALF_PERIOD));
+
+  engine_reset_sync_ordered :
+  assert property (@(posedge bist_clk) u_engine_reset_sync.stage != 2'b10);
+
+  owner_with_request :
+  assert property (@(posedge requester_clk) (u_requester.owner != OWNER_NONE) == engine_req &&
+      u_requester.owner != OWNER_INVALID);
+
+  owned_request_pending :
+  assert property (@(posedge requester_clk) u_requester.owner != OWNER_ACCESS || pending);
+
+  request_in_ready :
+  assert property (@(posedge requester_clk) !engine_req || link_state == LINK_READY);
+
+  orphan_awaits_recovery :
+  assert property (@(posedge requester_clk) !u_requester.orphan || (pending && !engine_req &&
+      (link_state == LINK_RECOVER || (link_state == LINK_READY && engine_in_reset))));
+
+  flush_request_in_flush :
+  assert property (@(posedge requester_clk) engine_flush_req == (link_state == LINK_FLUSH));
+
+  flush_flag_in_flush :
+  assert property (@(posedge requester_clk) link_state != LINK_FLUSH || u_responder.flush_pending);
+
+  flush_closed_when_ready :
+  assert property (@(posedge requester_clk)
+      !(link_state == LINK_READY || link_state == LINK_RECOVER) || flush_ack_bits_clear);
+
+  ready_after_flush :
+  assert property (@(posedge requester_clk) !ready_without_flag ||
+      (u_responder.flush_seen && engine_rst_n));
+
+  armed_after_flush_seen :
+  assert property (@(posedge bist_clk) !engine_armed || u_responder.flush_seen);
+
+  ack_when_armed :
+  assert property (@(posedge bist_clk) !engine_ack || engine_armed);
+
+  flush_sync_empty :
+  assert property (@(posedge bist_clk) !(!u_responder.flush_pending && u_responder.fresh) ||
+      (u_responder.u_flush_sync.stage == '0 &&
+      !(u_responder.u_flush_sync.extra && u_responder.u_flush_sync.use_extra)));
+
+  armed_outside_blank :
+  assert property (@(posedge bist_clk) !(engine_armed && !u_responder.flush_pending) ||
+      u_responder.fresh);
+
+  armed_seen_is_current :
+  assert property (@(posedge requester_clk) !(ready_without_flag && u_requester.armed_sync) ||
+      engine_armed);
+
+  issued_when_armed :
+  assert property (@(posedge requester_clk) !(ready_without_flag && engine_req) || engine_armed);
+
+  idle_handshake_settled :
+  assert property (@(posedge requester_clk) !(ready_without_flag && !engine_req &&
+      !u_requester.ack_sync && engine_armed) || handshake_idle);
 `endif
 
 endmodule
