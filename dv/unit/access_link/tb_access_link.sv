@@ -4,9 +4,11 @@ module tb_access_link #(
 );
 
   import clb_pkg::*;
+  import sim_errors_pkg::*;
 
   localparam int unsigned STEPS = 200000;
   localparam int unsigned EPOCH = 3000;
+  localparam int unsigned WATCHDOG_STEPS = 2 * STEPS;
 
   int unsigned track_after = 100;
   int unsigned step = 0;
@@ -76,7 +78,7 @@ module tb_access_link #(
   always @(posedge u_harness.requester_clk) begin
     if (quiet && u_harness.u_requester.expected_toggle != u_harness.engine_serve_toggle) begin
       errors++;
-      if (errors < 5) $error("serve toggle out of step at step %0d", step);
+      if (errors < 5) $display("ERROR: serve toggle out of step at step %0d", step);
     end
   end
 
@@ -113,7 +115,7 @@ module tb_access_link #(
 
   function automatic void fail(string what);
     errors++;
-    if (errors < 20) $error("%s at step %0d", what, step);
+    if (errors < 20) $display("ERROR: %s at step %0d", what, step);
   endfunction
 
   always @(posedge u_harness.requester_clk or negedge u_harness.requester_rst_n) begin
@@ -190,12 +192,69 @@ module tb_access_link #(
     end
   end
 
+  // clock periods
+  // A steady epoch gives each clock a fixed chance to toggle in every clock
+  // step. A varying epoch draws a new half period for each clock at each of
+  // its own edges, mostly short and one in eight long (6 to 16 clock steps),
+  // as a clock that stalls now and then gives. Only these often give a long
+  // requester cycle just ahead of short ones, which a request issued on an
+  // armed bit from before the flush needs to reach the responder before it
+  // arms again.
+  localparam int unsigned LONG_ODDS = 8;
+  localparam int unsigned LONG_HALF_MIN = 6;
+  localparam int unsigned LONG_HALF_MAX = 16;
+  localparam int unsigned SHORT_HALF_MAX = 3;
+
+  bit          varying = 1'b0;
+  int unsigned epochs = 0;
+  int unsigned varying_epochs = 0;
+  int unsigned requester_short = 1;
+  int unsigned engine_short = 1;
+  int unsigned requester_half = 1;
+  int unsigned engine_half = 1;
+  logic        requester_clk_seen = 1'b0;
+  logic        engine_clk_seen = 1'b0;
+
+  function automatic int unsigned draw_half_period(int unsigned short_max);
+    if ($urandom % LONG_ODDS == 0)
+      return LONG_HALF_MIN + $urandom % (LONG_HALF_MAX - LONG_HALF_MIN + 1);
+    return 1 + $urandom % short_max;
+  endfunction
+
+  function automatic void start_epoch();
+    epochs++;
+    varying = 1'b0;
+    if (slow_requester) begin
+      engine_rate    = 1 << ($urandom % 3);
+      requester_rate = engine_rate << (1 + $urandom % 3);
+    end else if ($urandom % 3 == 0) begin
+      requester_rate = 1 << ($urandom % 5);
+      engine_rate    = 1 << ($urandom % 5);
+    end else begin
+      varying = 1'b1;
+      varying_epochs++;
+      requester_short = 1 + $urandom % SHORT_HALF_MAX;
+      engine_short    = 1 + $urandom % SHORT_HALF_MAX;
+    end
+  endfunction
+
   // random stimulus
-  // Each epoch picks how often each clock ticks, so the ratio sweeps from a
-  // requester far faster than the engine to far slower.
   always @(negedge step_clk) begin
-    requester_tick                   <= ($urandom % requester_rate) == 0;
-    engine_tick                      <= ($urandom % engine_rate) == 0;
+    if (step % EPOCH == 0) start_epoch();
+
+    if (varying) begin
+      if (u_harness.requester_clk !== requester_clk_seen)
+        requester_half = draw_half_period(requester_short);
+      if (u_harness.bist_clk !== engine_clk_seen) engine_half = draw_half_period(engine_short);
+      requester_tick <= int'(u_harness.requester_hold) >= requester_half - 1;
+      engine_tick    <= int'(u_harness.engine_hold) >= engine_half - 1;
+    end else begin
+      requester_tick <= ($urandom % requester_rate) == 0;
+      engine_tick    <= ($urandom % engine_rate) == 0;
+    end
+    requester_clk_seen = u_harness.requester_clk;
+    engine_clk_seen    = u_harness.bist_clk;
+
     requester_rst_in_n               <= !requester_resets || ($urandom % reset_rate) != 0;
     bist_rst_in_n                    <= !engine_resets || ($urandom % reset_rate) != 0;
     soft_reset_in                    <= soft_resets && ($urandom % reset_rate) == 0;
@@ -206,9 +265,39 @@ module tb_access_link #(
     abandon                          <= ($urandom % 256) == 0;
     engine_stall                     <= 1'($urandom);
     engine_refuse                    <= ($urandom % 8) == 0;
+    step++;
   end
 
+  // step clock and watchdog
+  always #5 step_clk = !step_clk;
+
+  int unsigned step_cycles = 0;
+
+  always @(posedge step_clk) begin
+    step_cycles++;
+    if (step_cycles == WATCHDOG_STEPS)
+      $fatal(
+          1,
+          "TEST FAILED access_link: watchdog after %0d step cycles, %s",
+          step_cycles,
+          error_summary()
+      );
+  end
+
+  // verdict
+  function automatic string error_summary();
+    int unsigned assertion_failures;
+    assertion_failures = sim_errors_seen();
+    return $sformatf(
+        "%0d errors, %0d from assertions and %0d from the bench's checks",
+        assertion_failures + errors,
+        assertion_failures,
+        errors
+    );
+  endfunction
+
   initial begin
+    if (sim_errors_watch() == 0) $fatal(1, "TEST FAILED access_link: no assertion is watched");
     void'($value$plusargs("track_after=%d", track_after));
     void'($value$plusargs("reset_rate=%d", reset_rate));
     void'($value$plusargs("trace_from=%d", trace_from));
@@ -217,23 +306,14 @@ module tb_access_link #(
     if ($test$plusargs("no_engine_reset")) engine_resets = 1'b0;
     if ($test$plusargs("slow_requester")) slow_requester = 1'b1;
     soft_resets = RAW_REQUESTER_RESET && requester_resets;
-    repeat (STEPS) begin
-      if (step % EPOCH == 0 && slow_requester) begin
-        engine_rate    = 1 << ($urandom % 3);
-        requester_rate = engine_rate << (1 + $urandom % 3);
-      end else if (step % EPOCH == 0) begin
-        requester_rate = 1 << ($urandom % 5);
-        engine_rate    = 1 << ($urandom % 5);
-      end
-      #5 step_clk = 1'b1;
-      #5 step_clk = 1'b0;
-      step++;
-    end
+
+    wait (step == STEPS);
     $display("tracked access taken %0d, executions %0d, reset seen %0d", u_harness.tracked_taken,
              u_harness.executions, u_harness.any_reset_seen);
     $display("accesses taken %0d, armed seen behind the flush flag %0d", take_count,
              armed_behind_count);
-    if (errors != 0) $fatal(1, "TEST FAILED access_link: %0d errors", errors);
+    $display("epochs %0d, %0d of them with periods drawn at every edge", epochs, varying_epochs);
+    if (errors + sim_errors_seen() != 0) $fatal(1, "TEST FAILED access_link: %s", error_summary());
     $display("TEST PASSED access_link");
     $finish;
   end
