@@ -1,27 +1,16 @@
-#include <stddef.h>
+#include <stdlib.h>
 
 #include "sv_vpi_user.h"
 
-static int failures;
-
-static PLI_INT32 count_failure(PLI_INT32 reason, p_vpi_time time, vpiHandle assertion,
-                               p_vpi_attempt_info info, PLI_BYTE8 *data)
-{
-    (void)reason;
-    (void)time;
-    (void)assertion;
-    (void)info;
-    (void)data;
-    failures++;
-    return 0;
-}
+static vpiHandle *watched;
+static int watched_count;
 
 /* every assert and assume of the whole design, or 0 where none can be watched */
 int sim_errors_watch(void)
 {
     vpiHandle iterator = vpi_iterate(vpiAssertion, NULL);
     vpiHandle assertion;
-    int watched = 0;
+    int capacity = 0;
 
     if (iterator == NULL)
         return 0;
@@ -32,17 +21,30 @@ int sim_errors_watch(void)
         case vpiAssume:
         case vpiImmediateAssert:
         case vpiImmediateAssume:
-            if (vpi_register_assertion_cb(assertion, cbAssertionFailure, count_failure, NULL))
-                watched++;
             break;
         default:
-            break;
+            continue;
         }
+        if (vpi_get(vpiAssertFailureCovered, assertion) < 0)
+            continue;
+        if (watched_count == capacity) {
+            capacity = capacity ? 2 * capacity : 256;
+            watched = realloc(watched, capacity * sizeof *watched);
+            if (watched == NULL)
+                return 0;
+        }
+        watched[watched_count++] = assertion;
     }
-    return watched;
+    return watched_count;
 }
 
+/* The failure counts are read when asked for. A failure callback on every
+   assertion made the simulator ten times slower. */
 int sim_errors_seen(void)
 {
+    int failures = 0;
+
+    for (int i = 0; i < watched_count; i++)
+        failures += vpi_get(vpiAssertFailureCovered, watched[i]);
     return failures;
 }
