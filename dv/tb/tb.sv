@@ -3,6 +3,7 @@
 module tb;
   import clb_pkg::*;
   import clb_model_dpi_pkg::*;
+  import sim_errors_pkg::*;
 
 `ifdef CLB_SMALL
   localparam int NUM_CHAINS = 128;
@@ -91,10 +92,34 @@ module tb;
     if (!condition) fail(message);
   endfunction
 
+  // the two-state simulator's error count also holds the $error of every fail()
+  function automatic int assertion_failures();
+`ifdef VERILATOR
+    return sim_errors_seen() - error_count;
+`else
+    return sim_errors_seen();
+`endif
+  endfunction
+
+  function automatic string failure_counts();
+    return $sformatf("%0d checks and %0d assertions failed", error_count, assertion_failures());
+  endfunction
+
+  // A failing run ends in $fatal, because Verilator exits 0 at $finish once sim_errors_watch has
+  // raised its error limit.
   task automatic finish_test();
-    if (error_count == 0) $display("TEST PASSED %s", test_name);
-    else $display("TEST FAILED %s: %s", test_name, first_error);
-    $finish;
+    int assertions = assertion_failures();
+
+    if (error_count + assertions == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else if (error_count == 0) begin
+      $display("TEST FAILED %s: %0d assertions failed", test_name, assertions);
+      $fatal(1, "test failed");
+    end else begin
+      $display("TEST FAILED %s: %s (%s)", test_name, first_error, failure_counts());
+      $fatal(1, "test failed");
+    end
   endtask
 
   // clocks
@@ -322,7 +347,8 @@ module tb;
   initial begin
     void'($value$plusargs("max_cycles=%d", max_cycles));
     repeat (max_cycles) @(posedge pclk);
-    $display("TEST FAILED %s: watchdog after %0d pclk cycles", test_name, max_cycles);
+    $display("TEST FAILED %s: watchdog after %0d pclk cycles (%s)", test_name, max_cycles,
+             failure_counts());
     $fatal(1, "watchdog");
   end
 
@@ -374,7 +400,14 @@ module tb;
   `include "tb_tests_pulse.svh"
 
   initial begin
+    int assertions_watched;
+
     if (!$value$plusargs("test=%s", test_name)) test_name = "reg_reset";
+    assertions_watched = sim_errors_watch();
+    if (assertions_watched == 0) fail("the simulator watches no assertions");
+`ifndef VERILATOR
+    $display("%0d assertions watched", assertions_watched);
+`endif
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     trace = $test$plusargs("trace");
@@ -383,6 +416,7 @@ module tb;
     if ($test$plusargs("design_assertions_off")) begin
 `ifdef VERILATOR
       fail("+design_assertions_off needs a simulator that limits $assertoff to its scope");
+      finish_test();
 `else
       $assertoff(0, u_dut);
       $display("assertions of the design turned off");

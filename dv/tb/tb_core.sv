@@ -37,7 +37,7 @@ module tb_core #(
       x_source[c] = 1'b0;
     end
     foreach (shift_count[d]) begin
-      shift_count[d] = 0;
+      shift_count[d]   = 0;
       capture_count[d] = 0;
     end
   end
@@ -64,7 +64,7 @@ module tb_core #(
     for (int c = domain; c < NUM_CHAINS; c += NUM_DOMAINS) begin
       head[c] = head[c] == 0 ? length - 1 : head[c] - 1;
       bits[c][head[c]] = chain_in[c];
-      domain_out[domain][c] <= bits[c][slot(c, length - 1)];
+      domain_out[domain][c] <= bits[c][slot(c, length-1)];
     end
     shift_count[domain]++;
   endtask
@@ -90,11 +90,15 @@ module tb_core #(
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
     always @(posedge dom_clk[d]) begin
       if (cut_test_mode === 1'b1) begin
+        scan_enable_known :
+        assert (!$isunknown(cut_scan_en))
+        else $error("cut_scan_en unknown at a dom_clk[%0d] edge in test mode", d);
         if (cut_scan_en === 1'b1) shift_domain(d);
         else if (cut_scan_en === 1'b0) capture_domain(d);
-        else $error("cut_scan_en unknown at a dom_clk[%0d] edge in test mode", d);
-      end else if (cut_test_mode !== 1'b0) begin
-        $error("cut_test_mode unknown at a dom_clk[%0d] edge", d);
+      end else begin
+        test_mode_known :
+        assert (cut_test_mode === 1'b0)
+        else $error("cut_test_mode unknown at a dom_clk[%0d] edge", d);
       end
     end
   end
