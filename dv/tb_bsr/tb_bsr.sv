@@ -10,6 +10,7 @@ module tb_bsr;
   import clb_pkg::*;
   import clb_bsr_model_dpi_pkg::*;
   import tb_bsr_pkg::*;
+  import sim_errors_pkg::*;
 
 `ifdef CLB_SMALL
   localparam int NUM_CHAINS = 128;
@@ -109,6 +110,7 @@ module tb_bsr;
   logic core_toggle = 1'b0;
   int tck_count = 0;
   int errors = 0;
+  int assertion_failures = 0;
   string test_name = "";
 
   // clocks
@@ -229,15 +231,19 @@ module tb_bsr;
   `include "tb_bsr_pins.svh"
 
   // watchdog
+  // tck only runs while the driver asks for a cycle, so the limit counts tck
+  // periods of simulated time rather than tck edges
   initial begin
     repeat (WATCHDOG_TCK_CYCLES) #(TCK_PERIOD);
-    $display("TEST FAILED %s: watchdog after %0d tck periods", test_name, WATCHDOG_TCK_CYCLES);
-    $fatal(1, "watchdog");
+    $fatal(1,
+           "TEST FAILED %s: watchdog after %0d tck cycles, %0d mismatches, %0d assertion failures",
+           test_name, WATCHDOG_TCK_CYCLES, errors, sim_errors_seen());
   end
 
   // test selection
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "bsr_instructions";
+    if (sim_errors_watch() == 0) $fatal(1, "TEST FAILED %s: no assertion is watched", test_name);
     clb_bsr_model_init(NUM_IO, NUM_LANES, EXPECTED_IDCODE);
     reset_all();
 
@@ -254,11 +260,13 @@ module tb_bsr;
       default: fail_check($sformatf("unknown test %s", test_name));
     endcase
 
-    if (errors == 0) begin
-      $display("TEST PASSED %s", test_name);
-    end else begin
-      $display("TEST FAILED %s: %0d mismatches", test_name, errors);
+    // verdict
+    assertion_failures = sim_errors_seen();
+    if (assertion_failures + errors != 0) begin
+      $fatal(1, "TEST FAILED %s: %0d mismatches, %0d assertion failures", test_name, errors,
+             assertion_failures);
     end
+    $display("TEST PASSED %s", test_name);
     $finish;
   end
 
