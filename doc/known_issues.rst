@@ -62,19 +62,28 @@ Weaknesses
    * - The unmasked-X half of ``x_sources`` runs only in the four-state
        simulator.
      - Verilator is two-state and cannot carry X.
-   * - ``progress_bounded`` of the access handshake is proved unbounded only
-       with every synchronizer at its fixed latency. With the free latency of
-       each synchronizer bit it is checked to 144 steps in ``make formal``
-       (``access.apb_progress``, ``access.tap_progress``).
-     - The unbounded tasks (``make formal-proof-access.apb_progress_unbounded``
-       and ``make formal-proof-access.tap_progress_unbounded``), which stay
-       outside ``make formal``, proved it in 55 and 70 minutes with the fixed
-       latency. With the free latency both ran for 1 hour 45 minutes without an
-       answer and were stopped. The wait count can pass 64 only from about
-       step 135, so the bound reaches a late access only where the requester
-       clock runs at nearly its fastest rate. The proofs cover clock ratios up
-       to 2 (3 for the clock controller), and wider ratios are exercised by
-       the access link bench only.
+   * - The access proofs cover clock ratios up to 2, and the clock
+       controller's proof up to 3.
+     - The TAP at 50 MHz against a 400 MHz ``bist_clk`` lies outside that
+       range. Wider ratios, and periods that change from cycle to cycle, are
+       exercised by the access link bench only.
+   * - ``make formal`` checks ``progress_bounded`` of the access handshake to
+       144 steps.
+     - The unbounded proofs with their lemmas take 17 to 24 minutes each and
+       stay outside ``make formal``, which would otherwise pass half an hour. A
+       change of the access link must be followed by a run of
+       ``access.apb_progress_lemmas`` and ``access.tap_progress_lemmas``.
+   * - The unit testbenches and the formal benches run at one seed in
+       ``make test`` and ``make formal``.
+     - A sweep by hand of 192 runs over seeds 1 to 20 found two faults of the
+       testbenches that seed 1 did not show, both mended. A fault of the
+       design that only another seed shows would be missed the same way.
+   * - The counts in a failed line of ``tb`` differ between the simulators
+       when one of the testbench's own assertions fails.
+     - Such an assertion calls ``fail()``, so the four-state simulator counts
+       it as a failed check and again as a failed assertion, while the count
+       read from Verilator, which is its total of errors, loses it when the
+       checks are taken off. The verdict is the same in both.
    * - A payload cleared by a reset of its requester is seen only by a
        testbench check inside the block.
      - Such a payload would be a read of ID, which changes no register, and the
@@ -122,25 +131,12 @@ Weaknesses
      - Silicon can reorder only bits that change near the same receiving
        edge, so the model adds cases that cannot occur. It cannot hide a
        fault, and the design passes with it.
-   * - A requester that trusted armed in the cycle it first sees the flush
-       closed is caught by the access proofs only.
-     - With the per-bit latency the fault needs a long requester cycle
-       followed by short ones. The access link bench keeps each epoch's clock
-       ratio steady, and neither it nor a top-level test caught the fault at
-       the seeds that ``make test`` runs (3 of 40 seeds of the bench did).
-   * - The access link bench prints ``TEST PASSED`` even after one of its
-       assertions has failed.
-     - The failure is recorded in the simulator's exit status, which
-       ``make test`` and ``make mutants`` read, but not in the log's last line.
    * - ``reset_ratio`` checks the first APB access away from 250 MHz
        ``pclk`` and 400 MHz ``bist_clk`` against a bound that it derives.
      - The specification gives that access's PREADY cycle only at those
        clocks. The test adds 4 A + 6 B and one cycle to the specification's
        request bound, which at the nominal clocks gives 25 and 33 cycles
        against 21 and 31, so a small overrun at other ratios could pass.
-   * - The first-request bench has no cycle watchdog of its own.
-     - A hang there ends only at the test runner's time-out of 600 s, which
-       fails the run.
    * - ``reset_in_flush`` reaches the stranded access of the flush handshake
        without the flush flag only in narrow windows.
      - Against that handshake, the APB case with ``presetn`` twice failed one

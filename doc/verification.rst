@@ -96,8 +96,24 @@ edge can be traced to exactly one of its two clocks by its time.
 
 A watchdog ends a test with ``$fatal`` after 400,000 ``pclk`` cycles
 (``+max_cycles``). A test ends with one line, ``TEST PASSED name`` or
-``TEST FAILED name: reason``. Any ``$error`` fails the run, including those of
-the design's own assertions, and a Verilator run stops at its first error.
+``TEST FAILED name: reason``, and a failed test then ends in ``$fatal``. The
+verdict counts the testbench's own failed checks and the assertions that the
+simulator saw fail, the design's among them, and the failed line gives both
+counts.
+
+Every testbench takes the simulator's count from ``sim_errors_pkg`` in
+``dv/common``. It calls ``sim_errors_watch`` at time 0 and fails when nothing
+is watched, and adds ``sim_errors_seen`` to its own errors at the verdict and
+in its watchdog's message. In the four-state simulator the count is the sum of
+the failures of every assert and assume of the design and the testbench, read
+through the standard assertion interface (``sim_errors_vpi.c``) only when asked
+for, because a callback on every assertion made the runs about ten times
+slower. Verilator has no such interface, so there ``sim_errors_verilator.cpp``
+reads its total error count and raises its error limit. A Verilator run then
+no longer stops at its first error but goes on to its verdict, which must
+therefore end in ``$fatal`` to leave a failing exit status. ``tb`` takes its
+own ``$error`` calls off the Verilator count, and the other testbenches report
+their own checks with ``$display``, so that nothing is counted twice.
 
 Reference model over DPI
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -251,8 +267,10 @@ entering or leaving an update state, a rising edge of ``bist_clk``, or a
 change of ``core_out``, ``core_oe`` or ``pad_in``. Changes while ``trst_n`` is
 low or at its falling edge are not judged, and its release may change nothing.
 
-A watchdog ends a run after 100,000 ``tck`` periods of simulated time, and
-tests end with the same result lines as in ``tb``.
+A watchdog ends a run after 100,000 ``tck`` periods of simulated time, about
+eight times the longest run. A test ends with ``TEST PASSED name`` or, through
+``$fatal``, with ``TEST FAILED name`` and the counts of mismatches and failed
+assertions.
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -265,7 +283,9 @@ a handshake, capture timeouts, stopped functional clocks in and after a
 window, loads that rise early or fall in the init cycles, and an engine reset
 in a load. A register file in front of a second sequencer checks the
 registered START and STOP and the TEST_MODE rules with writes from both
-masters in the same and the next cycle.
+masters in the same and the next cycle. Each test's line counts the assertion
+failures seen during it, and a watchdog ends the run after 50,000 ``clk``
+cycles, about four times the longest run seen.
 
 ``dv/unit/clock_controller/tb_clock_controller.sv`` drives one
 ``clb_clock_controller`` as the engine would over 24 rounds, each with a new
@@ -284,7 +304,9 @@ watchdog's start cycle, and must come in the cycle of the sixteenth bench tick
 from t, so that ``fault_set`` is seen exactly 2 cycles after that tick. Each
 watchdog's starts are placed in turn in a cycle with a tick (report at
 t + 960), in the cycle after a tick (report at t + 1023) and at any phase. The
-bench fails unless every watchdog has reported at both ends of the range.
+bench fails unless every watchdog has reported at both ends of the range. A
+run of 24 rounds takes about 230,000 ``bist_clk`` cycles, and the bench's own
+watchdog ends it after 50,000 cycles a round.
 
 .. list-table::
    :header-rows: 1
@@ -306,7 +328,7 @@ bench fails unless every watchdog has reported at both ends of the range.
        the clock resumes
    * - Done stuck high
      - Capture-fall report at its tick, slow gate shut while done is held
-   * - A request held 1 to 20 or 64 to 952 cycles on a stopped clock and
+   * - A request held 1 to 20 or 64 to 888 cycles on a stopped clock and
        then withdrawn (``withdrawn_capture``)
      - A capture-fall report timed from the fall when the clock stays
        stopped past the watchdog, so a long hold shows that the fall restarts
@@ -340,39 +362,49 @@ bench fails unless every watchdog has reported at both ends of the range.
 ``dv/unit/access_link/tb_access_link.sv`` wraps the access harness of
 `Register-access handshake`_ in the APB wiring and runs it for 200,000 steps
 with random accesses, stalls, refusals and time-outs. Every epoch of 3,000
-steps draws a new clock ratio, from a requester 16 times faster than
-``bist_clk`` to 16 times slower. Every access carries an id, and the bench
-scores each execution and completion. An access must not be served after the
-flush that follows its requester's reset has closed, served twice, served
-after it ended with an error, or served before its payload has been stable for
-two engine edges. One that completes without error must have been served
-exactly once and return its own response. With both sides idle and every
+steps draws its clocks anew. One epoch in three is steady, with a fixed chance
+for each clock to toggle in every clock step, so that the ratio sweeps from a
+requester 16 times faster than ``bist_clk`` to 16 times slower. In the others
+each clock draws a new half period at each of its own edges, mostly 1 to 3
+clock steps (the upper end drawn per clock and epoch) and one in eight 6 to 16,
+as a clock that stalls now and then gives. Only such epochs often give a long
+requester cycle just ahead of short ones, which is what a requester that
+trusted an armed state from before the flush needs in order to reach the
+responder before it arms again (h03 under `Hand-chosen mutants`_). The
+specification sets no ratio between the clocks, and every half period stays
+within the ratio of 16 of the steady epochs. Every access carries an id, and
+the bench scores each execution and completion. An access must not be served
+after the flush that follows its requester's reset has closed, served twice,
+served after it ended with an error, or served before its payload has been
+stable for two engine edges. One that completes without error must have been
+served exactly once and return its own response. With both sides idle and every
 synchronizer settled, the requester's expected serve toggle must equal the
 responder's. ``+no_requester_reset`` and ``+no_engine_reset`` turn off the
 random resets of either side, ``+reset_rate`` sets how often they come,
-``+slow_requester`` keeps every epoch's requester 2 to 8 times slower than
-``bist_clk``, and ``+trace_from`` and ``+trace_to`` print a window of steps. At
-the end the bench prints how often the requester saw the flush flag clear
-while the armed bit of the same synchronizer still showed its state from
-before the clear. The parameters
+``+slow_requester`` makes every epoch steady with the requester 2 to 8 times
+slower than ``bist_clk``, and ``+trace_from`` and ``+trace_to`` print a window
+of steps. At the end the bench prints how often the requester saw the flush
+flag clear while the armed bit of the same synchronizer still showed its state
+from before the clear, and how many epochs were varying. A watchdog ends the
+run after 400,000 step cycles, twice its length. The parameters
 ``RAW_REQUESTER_RESET`` and ``PAYLOAD_HELD`` give the TAP wiring, with
 Test-Logic-Reset pulses among the requester resets. ``make test`` runs the
 bench in the APB wiring with ``+clb_sync_random +reset_rate=40
-+no_engine_reset`` (``UNIT_ARGS_access_link`` in the ``Makefile``). With the
-latency drawn for each bit, the bench was also run by hand in both wirings,
-with and without engine resets, at reset rates of 20, 40, 150 and 600, with
-``+slow_requester`` and with the full range of ratios, on 22 seeds (704 runs
-in the four-state simulator), and in Verilator in both wirings, with and
-without ``+slow_requester``, at reset rates of 40 and 150 on 10 seeds (80
-runs). Every run passed.
++no_engine_reset`` (``UNIT_ARGS_access_link`` in the ``Makefile``). With these
+arguments the bench was also run by hand on seeds 1 to 40 in the four-state
+simulator and 1 to 8 in Verilator, and in the four-state simulator on seeds 1
+to 3 in the TAP wiring, with engine resets at a rate of 150, with
+``+slow_requester`` and at a reset rate of 600. Every run passed.
 
 ``dv/unit/access_first/tb_access_first.sv`` times the first request after 600
 short reset pulses, taking ``presetn``, Test-Logic-Reset and ``bist_rst_n`` in
-turn, against the bounds of the specification's table of the first access
-after a reset (11 A + 9 B, 10 A + 9 B and 19 A + 10 B). ``+requester_period``
-and ``+engine_period`` set A and B. ``make test`` runs it with A = 2 ns,
-B = 20 ns and ``+clb_sync_random``. With the latency drawn for each bit it was
-also run by hand on three seeds each at A and B of 4 and 2.5 ns, 20 and
+turn, against the bounds of the specification's table of the first access after
+a reset (11 A + 9 B, 10 A + 9 B and 19 A + 10 B). ``+requester_period`` and
+``+engine_period`` set A and B. ``make test`` runs it with A = 2 ns, B = 20 ns
+and ``+clb_sync_random``. A watchdog counts cycles of the slower clock and ends
+the run after 200 of them for each reset pulse, where a pulse whose first
+request meets its bound takes at most 72. With the latency drawn for each bit
+it was also run by hand on three seeds each at A and B of 4 and 2.5 ns, 20 and
 2.5 ns, 40 and 2.5 ns, 10 and 10 ns, and 3 and 7 ns, and met every bound.
 
 Tests
@@ -1101,7 +1133,10 @@ Each harness in ``dv/formal`` writes every property twice. Under the define
 ``FORMAL`` it is a clocked assertion of one expression, which SymbiYosys reads.
 Otherwise it is concurrent SVA, checked by a random-stimulus bench of the same
 harness in the simulator (``tb_formal_access``, ``tb_formal_clock`` and
-``tb_formal_sequencer``, 40,000 steps or cycles each). The proofs read the
+``tb_formal_sequencer``, 40,000 steps or cycles each, seed 1). Each of them
+also fails when its stimulus has not reached what the properties are about (a
+tracked access, a shift, a capture and both watchdog faults, or a capture
+request). The proofs read the
 design with ``SYNTHESIS`` defined, which leaves its own assertions out.
 
 The proofs also define ``FORMAL``, under which ``clb_sync`` keeps the rule of
@@ -1252,7 +1287,11 @@ pattern count and chain length, and both commands reach the sequencer one
 cycle after they are served. The configuration changes only while nothing is
 busy. Three cover properties show the proof is not vacuous: a request of the
 second domain after the first pattern, and an LBIST and a compressed-scan run
-each ended by a domain fault.
+each ended by a domain fault. The proof leaves each domain fault free, but
+``tb_formal_sequencer`` holds a fault until that domain's done has fallen, as a
+clock controller does. A fault that drops while done is still high ends the
+run with ``open_any`` high and BUSY low, which the design's assertion
+``busy_while_open`` refuses, and which no clock controller produces.
 
 .. list-table::
    :header-rows: 1
@@ -1328,19 +1367,74 @@ unfinished proof. A depth counts proof steps.
      - cover, 40 steps
      - the three cover properties
 
-``access.apb_progress_unbounded`` and ``access.tap_progress_unbounded`` prove
-``progress_bounded`` with abc pdr and stand outside ``make formal``. Both were
-run to completion on the access link of this release with every synchronizer at
-its fixed latency of two cycles, as the proofs had it before the free latency
-of each bit came in. Each proved the property unbounded, the APB wiring in 55
-minutes (28 minutes of processor time) and the TAP wiring in 70 minutes (42),
-on a machine busy with other runs. With the free latency of each synchronizer
-bit both were started again and stopped without an answer after 1 hour 45
-minutes, so with that latency ``progress_bounded`` is checked only to the 144
-steps of ``make formal``. The proofs cover clock ratios up to 2 (3 for the
-clock controller), and the TAP at 50 MHz against a 400 MHz ``bist_clk`` lies
-outside that range. ``unit/access_link`` runs the access harness at ratios up
-to 16.
+``access.apb_progress_lemmas`` and ``access.tap_progress_lemmas`` prove
+``progress_bounded`` unbounded with abc pdr and stand outside ``make formal``
+because of their run time. They read the harness with the define
+``PROGRESS_LEMMAS``, which adds the lemmas below as further assertions, and
+prove the lemmas and ``progress_bounded`` together. The five properties of
+``access.apb`` and ``access.tap`` are taken as assumptions there, which is
+sound because those tasks prove them on the same model. Each lemma is also
+written as concurrent SVA and checked by ``tb_formal_access`` and
+``unit/access_link``. On this release, with the free latency of each
+synchronizer bit and a limit of two hours, the APB wiring was proved in 23
+minutes (20 minutes of processor time) and the TAP wiring in 18 minutes (15).
+Earlier runs of the same lemmas took 17 to 24 minutes. With k-induction (smtbmc
+yices, 24 steps) the same lemmas do not close, because the induction step
+starts from wait counts that no run reaches. A bounded search reached a wait
+count of 59 requester cycles with the request issued, against the limit of 64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lemma
+     - Holds because
+   * - ``tracked_open_pending``
+     - The tracked access opens with the take that sets ``pending``, and done,
+       abandon and reset clear both
+   * - ``requester_hold_range``, ``engine_hold_range``
+     - Each clock is forced to toggle after ``MAX_HALF_PERIOD`` steps
+   * - ``engine_reset_sync_ordered``
+     - The engine's reset synchronizer fills from its first stage
+   * - ``owner_with_request``
+     - The request owner is set and cleared with the request and never takes
+       its unused encoding
+   * - ``owned_request_pending``
+     - A request is issued only for a pending access, and abandon moves it to
+       the abandoned owner
+   * - ``request_in_ready``
+     - A request rises only in the ready link state, which it leaves only with
+       the request low
+   * - ``orphan_awaits_recovery``
+     - A cut request becomes an orphan only with the engine-reset flag seen,
+       and the flag holds until the recovery state resolves it
+   * - ``flush_request_in_flush``
+     - The flush request is registered from the next link state and resets
+       high with the flush state
+   * - ``flush_flag_in_flush``
+     - The flush request sets the responder's flush flag asynchronously
+   * - ``flush_closed_when_ready``
+     - The link reaches ready or recovery only after the flag has been seen
+       low through its synchronizer, and nothing sets it outside a flush
+   * - ``ready_after_flush``
+     - A ready link with no engine reset flagged follows a flush that the
+       responder has seen
+   * - ``armed_after_flush_seen``, ``ack_when_armed``
+     - The responder arms only after a flush, acknowledges only a served
+       request, and a flush or reset clears all three
+   * - ``flush_sync_empty``
+     - The blank of 3 cycles after a clear outlasts the flush synchronizer
+   * - ``armed_outside_blank``
+     - Arming waits for the blank, which starts only with armed low
+   * - ``armed_seen_is_current``, ``issued_when_armed``
+     - Once the flush has closed, armed falls only through a flush or an
+       engine reset, and either is flagged
+   * - ``idle_handshake_settled``
+     - With the request low and the acknowledge seen low at an armed
+       responder, the four-phase handshake has returned to zero on both sides
+
+The proofs cover clock ratios up to 2 (3 for the clock controller), and the
+TAP at 50 MHz against a 400 MHz ``bist_clk`` lies outside that range.
+``unit/access_link`` runs the access harness at ratios up to 16.
 
 Every task of ``make formal`` has been run with the free latency of each
 synchronizer bit and passes. As a check that the proof reaches bits arriving
@@ -1428,7 +1522,8 @@ Hand-chosen mutants
 
 ``dv/mutants_hand.tsv`` holds faults chosen by hand to show that a test sees
 a specific weakness, with the same columns and the ids h01 onward. They are
-not part of the 30 drawn rows. Both faults lie in ``clb_access_requester``.
+not part of the 30 drawn rows. All three faults lie in
+``clb_access_requester``.
 
 .. list-table::
    :header-rows: 1
@@ -1449,6 +1544,12 @@ not part of the 30 drawn rows. Both faults lie in ``clb_access_requester``.
        by the requester's own reset
      - ``reset_write_cut/small/150`` (``+source=presetn``)
      - killed
+   * - h03
+     - The requester trusts armed in the cycle it first sees the flush closed
+       (``can_issue`` takes ``link_next == LINK_READY`` in place of
+       ``link_ready``)
+     - ``unit/access_link``
+     - killed
 
 With the design's assertions off, h01 also fails runs 173 to 177 of
 ``reset_first_access``, and h02 fails every run of ``reset_write_cut``,
@@ -1458,27 +1559,25 @@ one fault of either table, and
 ``make mutants-hand MUTANTS_EXTRA=--plusarg=+design_assertions_off`` runs the
 hand-chosen rows with the design's assertions off.
 
-Two faults in the order of the flush flag and the armed state were also tried.
-Neither is a row, because no simulator test kills it at the seed it runs with.
-In the first the requester trusts armed in the cycle it first sees the flush
-closed (``can_issue`` takes ``link_next == LINK_READY`` in place of
-``link_ready``). A request is then stranded only when the armed bit arrives a
-cycle behind the flag, in a requester cycle longer than a ``bist_clk`` period,
-and the next two requester cycles are together shorter than two ``bist_clk``
-periods. Only then does the request reach the responder before it arms again,
-so no run with fixed clock periods can show the fault. With the latency drawn
-for each bit it fails ``request_never_stranded`` in ``access.apb`` and
-``access.tap``, and in ``unit/access_link`` at seeds 5, 9 and 23 of seeds 1 to
-40. It passes at seed 1, which the mutant runs use, and at all 40 seeds with
-``+slow_requester``. With one latency for both bits it passes the two proofs
-and every seed. In the second the responder clears the flag in the same cycle
-as armed (``!armed`` dropped from ``flush_clear``). It passes both proofs and
-every seed with either latency, because the requester reads armed only from the
-cycle after it sees the flush closed and the two bits arrive at most one cycle
-apart. Both faults also pass the 63 lines of ``dv/tests.list`` that run
-``reset_*``, ``engine_reset_*``, ``tap_reset_write``, ``apb_reset_timeout``,
-``access_late_ack``, ``cs_engine_reset`` or ``masters_race``, with either
-latency.
+h03 strands a request only when the armed bit arrives a cycle behind the
+flush flag, in a requester cycle longer than a ``bist_clk`` period, and the
+next two requester cycles are together shorter than two ``bist_clk`` periods.
+Only then does the request reach the responder before it arms again, so no
+run with fixed clock periods shows it. It fails ``request_never_stranded`` in
+``access.apb`` and ``access.tap``. In ``unit/access_link`` it is caught by
+``issued_when_armed`` and ``request_never_stranded`` at each of seeds 1 to 40
+in both simulators. With ``request_never_stranded`` alone, as the harness
+had it before the progress lemmas, the varying epochs caught it at 33 of those
+seeds in the four-state simulator and 31 in Verilator, seed 1 among them,
+where the steady epochs alone had caught it at 3 of 40 and not at seed 1.
+
+A second fault in the same order was tried and is not a row. The responder
+clears the flag in the same cycle as armed (``!armed`` dropped from
+``flush_clear``). It passes both proofs, and ``unit/access_link`` with its
+varying epochs at seeds 1 to 40 in the four-state simulator, because the
+requester reads armed only from the cycle after it sees the flush closed and
+the two bits arrive at most one cycle apart. The fault is harmless, so no
+test can kill it.
 
 Coverage
 --------
@@ -1622,10 +1721,16 @@ Results
      - ``make mutants``
    * - Hand-chosen faults
      - every one killed
-     - h01 and h02 killed
+     - h01, h02 and h03 killed
      - ``make mutants``
    * - Formal proofs
      - every task passes
      - every task of ``make formal`` passes, seven access properties
        unbounded and ``progress_bounded`` to 144 steps
      - ``make formal``
+   * - Progress of the access handshake
+     - proved
+     - unbounded in both wirings with the free synchronizer latency, in 23
+       and 18 minutes
+     - ``make formal-proof-access.apb_progress_lemmas``,
+       ``make formal-proof-access.tap_progress_lemmas``
