@@ -68,7 +68,13 @@ Release 1.2 differs from 1.1 as follows:
 - A capture request held after a capture fault keeps the pulse count it was raised with. The clock controller's slow side holds a copy of the count from the launch until done has been seen. Before, a PULSE_CFG write after the fault had released BUSY changed the pulses of the late capture and could reach the fast side mid-change.
 - The synchronizer wrapper's simulation model draws its random extra cycle for each bit, and the proofs leave that choice free for each bit, so two bits of one synchronizer can be seen a cycle apart. The design needed no change for it.
 - The watchdog prescaler is a unit of its own, `clb_watchdog_prescaler`, so `clb_top` holds only instances and wires.
-- New top-level tests cut traffic with each reset at master clocks from 80 times slower to 12.5 times faster than `bist_clk` (`reset_ratio`), and write PULSE_CFG while a faulted capture is held (`pulse_held`). Both unbounded progress proofs of the access handshake have been run to completion with every synchronizer at its fixed latency and pass. With the free latency of each bit they were stopped undecided after 1 hour 45 minutes, so there progress stays bounded at 144 steps.
+- New top-level tests cut traffic with each reset at master clocks from 80 times slower to 12.5 times faster than `bist_clk` (`reset_ratio`), and write PULSE_CFG while a faulted capture is held (`pulse_held`).
+
+After the sign-off of release 1.2 only testbenches, proofs and documents changed, and no RTL or constraint file:
+
+- Every testbench adds the assertion failures that the simulator counts to its own verdict, so its last line matches its exit status, and every testbench has a cycle watchdog.
+- The access link bench mixes in epochs whose clock periods are drawn at every edge. They catch a requester that trusts the armed state in the cycle it first sees the flush closed, which is now the hand-chosen deliberate test bug h03.
+- Progress of the access handshake is proved unbounded with the free synchronizer latency of each bit, through nineteen lemmas on the handshake state, in two proof tasks outside CI.
 
 ## Measured results
 
@@ -100,8 +106,9 @@ Each figure names the make target that measured it. Targets are those of the spe
 | minimum phase separation of the phase shifter outputs (cycles) | at least 4,111 | 88,568,332,018,364 | 358,776,460,562,867 | `make test` (galois check) |
 | line and branch coverage of `rtl/` | at least 90 % | 97.8 % of 1,062 lines, 97.9 % of 1,273 branches (both builds merged) | | `make coverage` |
 | cover points of the test plan | every bin hit | every bin hit in both builds | | `make coverage` |
-| drawn mutants of 30, hand-chosen faults of 2 | at most 2 survivors, every hand-chosen fault killed | 29 killed and 1 proved equivalent, both hand-chosen faults killed | | `make mutants` |
-| access-handshake proofs | every task passes | seven properties unbounded, progress bounded at 144 steps (unbounded with fixed synchronizer latency, outside CI) | | `make formal` |
+| drawn mutants of 30, hand-chosen faults of 3 | at most 2 survivors, every hand-chosen fault killed | 29 killed and 1 proved equivalent, all three hand-chosen faults killed | | `make mutants` |
+| access-handshake proofs | every task passes | seven properties unbounded, progress bounded at 144 steps | | `make formal` |
+| access-handshake progress with the free synchronizer latency | proved | unbounded, APB 23 minutes, TAP 18 minutes (outside CI) | | `make formal-proof-access.apb_progress_lemmas`, `make formal-proof-access.tap_progress_lemmas` |
 | `make ci-full` from a clean clone, 8 cores | half an hour | 28 minutes, 536 passed, 0 failed | | `.ci/run` |
 
 `make pnr` lays out each build whole (both are under 40,000 cells) from one configuration, `syn/config.mk`, and one constraint file, `syn/clb.sdc`, shared by both builds.
