@@ -109,6 +109,6 @@ Each figure names the make target that measured it. Targets are those of the spe
 | drawn mutants of 30, hand-chosen faults of 3 | at most 2 survivors, every hand-chosen fault killed | 29 killed and 1 proved equivalent, all three hand-chosen faults killed | | `make mutants` |
 | access-handshake proofs | every task passes | seven properties unbounded, progress bounded at 144 steps | | `make formal` |
 | access-handshake progress with the free synchronizer latency | proved | unbounded, APB 23 minutes, TAP 18 minutes (outside CI) | | `make formal-proof-access.apb_progress_lemmas`, `make formal-proof-access.tap_progress_lemmas` |
-| `make ci-full` from a clean clone, 8 cores | half an hour | 28 minutes, 536 passed, 0 failed | | `.ci/run` |
+| `make ci-full` from a clean clone, 8 cores | half an hour | 26 minutes, 536 passed, 0 failed | | `.ci/run` |
 
 `make pnr` lays out each build whole (both are under 40,000 cells) from one configuration, `syn/config.mk`, and one constraint file, `syn/clb.sdc`, shared by both builds.
