@@ -114,9 +114,9 @@ no longer stops at its first error but goes on to its verdict, which must
 therefore end in ``$fatal`` to leave a failing exit status. ``tb`` takes its
 own ``$error`` calls off the Verilator count, and the other testbenches report
 their own checks with ``$display``, so that nothing is counted twice. On copies
-with one assertion of the design or harness negated, and on copies made to
-hang, every testbench ended on its ``TEST FAILED`` line with a failing exit
-status, in both simulators where it runs in both.
+with one assertion of the design or harness negated, every testbench ended on
+its ``TEST FAILED`` line with a failing exit status, in both simulators where
+it runs in both, and so did every watchdog on a copy made to hang.
 
 Reference model over DPI
 ~~~~~~~~~~~~~~~~~~~~~~~~
