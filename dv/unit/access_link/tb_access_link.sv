@@ -280,22 +280,13 @@ module tb_access_link #(
           1,
           "TEST FAILED access_link: watchdog after %0d step cycles, %s",
           step_cycles,
-          error_summary()
+          sim_errors_summary(
+              errors
+          )
       );
   end
 
   // verdict
-  function automatic string error_summary();
-    int unsigned assertion_failures;
-    assertion_failures = sim_errors_seen();
-    return $sformatf(
-        "%0d errors, %0d from assertions and %0d from the bench's checks",
-        assertion_failures + errors,
-        assertion_failures,
-        errors
-    );
-  endfunction
-
   initial begin
     if (sim_errors_watch() == 0) $fatal(1, "TEST FAILED access_link: no assertion is watched");
     void'($value$plusargs("track_after=%d", track_after));
@@ -313,7 +304,8 @@ module tb_access_link #(
     $display("accesses taken %0d, armed seen behind the flush flag %0d", take_count,
              armed_behind_count);
     $display("epochs %0d, %0d of them with periods drawn at every edge", epochs, varying_epochs);
-    if (errors + sim_errors_seen() != 0) $fatal(1, "TEST FAILED access_link: %s", error_summary());
+    if (errors + sim_errors_seen() != 0)
+      $fatal(1, "TEST FAILED access_link: %s", sim_errors_summary(errors));
     $display("TEST PASSED access_link");
     $finish;
   end

@@ -511,17 +511,6 @@ module tb_clock_controller;
   int unsigned rounds;
   int unsigned bist_cycle_count = 0;
 
-  function automatic string error_summary();
-    int unsigned assertion_failures;
-    assertion_failures = sim_errors_seen();
-    return $sformatf(
-        "%0d errors, %0d from assertions and %0d from the bench's checks",
-        assertion_failures + log.errors,
-        assertion_failures,
-        log.errors
-    );
-  endfunction
-
   always @(posedge bist_clk) begin
     bist_cycle_count++;
     if (bist_cycle_count == rounds * ROUND_WATCHDOG_CYCLES)
@@ -529,7 +518,9 @@ module tb_clock_controller;
           1,
           "TEST FAILED clock_controller: watchdog after %0d bist_clk cycles, %s",
           bist_cycle_count,
-          error_summary()
+          sim_errors_summary(
+              log.errors
+          )
       );
   end
 
@@ -1115,7 +1106,7 @@ module tb_clock_controller;
     $display("checks %0d, errors %0d, assertion failures %0d, bist_clk cycles %0d", log.checks,
              log.errors, sim_errors_seen(), bist_cycle_count);
     if (log.errors + sim_errors_seen() != 0)
-      $fatal(1, "TEST FAILED clock_controller: %s", error_summary());
+      $fatal(1, "TEST FAILED clock_controller: %s", sim_errors_summary(log.errors));
     $display("TEST PASSED clock_controller");
     $finish;
   end

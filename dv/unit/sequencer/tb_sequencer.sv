@@ -733,19 +733,6 @@ module tb_sequencer;
                 "cycle %0d request raised after the run ended", n));
   endfunction
 
-  function automatic string error_summary();
-    int unsigned assertion_failures;
-    int unsigned bench_errors;
-    assertion_failures = sim_errors_seen();
-    bench_errors = check_errors + errors;
-    return $sformatf(
-        "%0d errors, %0d from assertions and %0d from the bench's checks",
-        assertion_failures + bench_errors,
-        assertion_failures,
-        bench_errors
-    );
-  endfunction
-
   // assertion failures count against the test that was running
   task automatic finish_test();
     int unsigned assertion_failures;
@@ -1589,7 +1576,12 @@ module tb_sequencer;
     clk_cycles++;
     if (clk_cycles == WATCHDOG_CYCLES)
       $fatal(
-          1, "TEST FAILED sequencer: watchdog after %0d clk cycles, %s", clk_cycles, error_summary()
+          1,
+          "TEST FAILED sequencer: watchdog after %0d clk cycles, %s",
+          clk_cycles,
+          sim_errors_summary(
+              check_errors + errors
+          )
       );
   end
 
@@ -1823,7 +1815,7 @@ module tb_sequencer;
     $display("sequencer: %0d passed, %0d failed, %0d clk cycles", tests_passed, tests_failed,
              clk_cycles);
     if (check_errors + errors + sim_errors_seen() != 0)
-      $fatal(1, "TEST FAILED sequencer: %s", error_summary());
+      $fatal(1, "TEST FAILED sequencer: %s", sim_errors_summary(check_errors + errors));
     $display("TEST PASSED sequencer");
     $finish;
   end
