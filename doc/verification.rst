@@ -1454,12 +1454,17 @@ under ``build/mutants/``, and runs the test named for it in the four-state
 simulator. It runs the drawn and the hand-chosen table and reports them
 separately, and ``make mutants-hand`` runs the hand-chosen table alone. Each
 test is first run without a fault, and a fault counts only against a test that
-passes. A failing test or the testbench watchdog kills a mutant. A build error
-or the 120 s time-out (``MUTANTS_TIMEOUT``) is no kill. All rows run from one
-copy of ``dv/`` taken at the start. The target fails when a test fails without
-its fault, when more than two drawn mutants survive without an equivalence
-proof or a waiver or more than two are waived, or when a hand-chosen row is
-not killed.
+passes. A failing test or the testbench watchdog kills a mutant. A run that
+reaches its 120 s limit (``MUTANTS_TIMEOUT``) is no kill. A compile has 600 s
+(``MUTANTS_COMPILE_TIMEOUT``), because every job compiles at once. A compile
+that runs out of time or is ended by a signal is reported as
+``compile timeout`` or ``compile aborted``, fails the target and keeps its row.
+Only a compiler that stops with an error makes a row ``no build``, and its
+first error lines are printed under the row. All rows run from one copy of
+``dv/`` taken at the start. The target fails when a test fails without its
+fault, when a compile did not finish, when a drawn mutant survives without an
+equivalence proof or a waiver, when more than two are waived, or when a
+hand-chosen row is not killed.
 
 ``scripts/mutants.py run`` takes ``--table`` (``drawn``, ``hand`` or
 ``all``), ``--only`` with the rows to run, and ``--plusarg``, which adds a
@@ -1469,7 +1474,7 @@ targets pass it further options in ``MUTANTS_EXTRA``.
 Drawn mutants
 ~~~~~~~~~~~~~
 
-``dv/mutants.tsv`` holds 30 rows with id, unit, file, line, kind (control or
+``dv/mutants.tsv`` holds 32 rows with id, unit, file, line, kind (control or
 data), old text, new text, test and state. ``scripts/mutants.py draw`` picks
 lines with ``shuf``, 15 from control logic (state machines, counters,
 handshakes and enables) and 15 from the datapath, over the units' own files
@@ -1477,7 +1482,8 @@ without packages, wrappers and build tops. Each fault comes from a fixed list
 of operators: invert a condition, swap ``&&`` and ``||``, change a constant by
 one, swap ``==`` and ``!=``, drop a term of an XOR, AND or OR, replace a reset
 value, swap the sides of a comparison, drop a negation, and tie a right-hand
-side to 0. A row is found by its old text, so a moved line is still run, and
+side to 0. A row is found by its old text, compared without spaces, so a moved
+or realigned line is still run, and
 ``--update`` writes its new line number. A row leaves the table only when it
 does not build or its line is gone, later draws only add rows, and an id that
 has left is never given again.
@@ -1497,8 +1503,8 @@ kept in one partition, and every partition is proved unbounded with abc pdr.
 
    * - Test
      - Rows
-   * - ``reg_write_read/small/2``
-     - m17, m18, m23, m26, m27
+   * - ``reg_write_read/small/2``, ``reg_reset/small/1``
+     - m05, m17, m18, m23, m26, m27, then m14
    * - ``lbist/small/20``
      - m02, m24, m28
    * - ``lbist/small/28``, ``lbist/small/32``, ``lbist/small/39``
@@ -1525,7 +1531,7 @@ Hand-chosen mutants
 
 ``dv/mutants_hand.tsv`` holds faults chosen by hand to show that a test sees
 a specific weakness, with the same columns and the ids h01 onward. They are
-not part of the 30 drawn rows. All three faults lie in
+not part of the drawn rows. All three faults lie in
 ``clb_access_requester``.
 
 .. list-table::
@@ -1719,8 +1725,8 @@ Results
      - every bin hit
      - ``make coverage``
    * - Drawn mutants
-     - at most 2 survivors
-     - 29 killed, 1 proved equivalent (m08)
+     - every survivor proved equivalent or waived, at most 2 waived
+     - 31 killed, 1 proved equivalent (m08)
      - ``make mutants``
    * - Hand-chosen faults
      - every one killed

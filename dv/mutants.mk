@@ -1,8 +1,12 @@
 # mutation testing, included from the Makefile and run from the repository root
 MUTANTS_DIR := $(BUILD_DIR)/mutants
 MUTANTS_TIMEOUT ?= 120
+# Compiles get a longer limit than runs because every job starts at once and a compile
+# that runs out of time fails the target.
+MUTANTS_COMPILE_TIMEOUT ?= 600
 
-MUTANTS_ARGS = --out $(MUTANTS_DIR) --jobs $(NPROC) --timeout $(MUTANTS_TIMEOUT) $(BENCHES) \
+MUTANTS_ARGS = --out $(MUTANTS_DIR) --jobs $(NPROC) --timeout $(MUTANTS_TIMEOUT) \
+	--compile-timeout $(MUTANTS_COMPILE_TIMEOUT) $(BENCHES) \
 	--sim-compile '$(SIM_COMPILE_TEMPLATE)' --sim-run '$(SIM_RUN_TEMPLATE)' \
 	--random-state '$(sim_random_state)' \
 	$(foreach unit,$(UNITS),--unit $(unit) $(call unit_list,$(unit)) $(call unit_top,$(unit)) \

@@ -20,6 +20,7 @@ HAND_NOTE = (
 )
 NOTES = {TABLE: TABLE_NOTE, HAND_TABLE: HAND_NOTE}
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "state"]
+UNFINISHED = ("compile timeout", "compile aborted")
 
 # wrappers, packages and build tops hold no unit logic
 SKIPPED_FILES = {
@@ -238,6 +239,10 @@ def candidates(path):
     return found
 
 
+def bare(text):
+    return " ".join(text.split("//", 1)[0].split())
+
+
 def read_table(table=TABLE):
     rows = []
     if not os.path.exists(table):
@@ -266,12 +271,12 @@ def write_table(rows, table=TABLE):
 
 def draw(args):
     rows = read_table()
-    taken = {(row["file"], row["old"].strip()) for row in rows}
+    taken = {(row["file"], bare(row["old"])) for row in rows}
     pools = {"control": [], "data": []}
     for name in sorted(os.listdir("rtl")):
         if name.endswith(".sv") and name not in SKIPPED_FILES:
             for entry in candidates(os.path.join("rtl", name)):
-                if (entry[0], entry[3].strip()) not in taken:
+                if (entry[0], bare(entry[3])) not in taken:
                     pools[entry[2]].append(entry)
 
     # an id that left the table is never given again
@@ -312,10 +317,11 @@ def locate(row, root):
     with open(os.path.join(root, row["file"])) as handle:
         lines = handle.read().split("\n")
     number = int(row["line"])
-    if number <= len(lines) and lines[number - 1].split("//", 1)[0].strip() == row["old"]:
+    old = bare(row["old"])
+    if number <= len(lines) and bare(lines[number - 1]) == old:
         return lines, number
-    # the line moved, take the nearest copy of its text
-    matches = [i + 1 for i, text in enumerate(lines) if text.split("//", 1)[0].strip() == row["old"]]
+    # the line moved or was realigned, take the nearest copy of its text
+    matches = [i + 1 for i, text in enumerate(lines) if bare(text) == old]
     return lines, (min(matches, key=lambda match: abs(match - number)) if matches else None)
 
 
@@ -398,9 +404,18 @@ def run_one(name, row, test, tests, args):
         return "line gone", 0.0
     compile_command, run_command = tests.commands(test)
     start = time.monotonic()
-    code = shell(compile_command, directory, os.path.join(directory, "compile.log"), args.timeout)
+    compile_log = os.path.join(directory, "compile.log")
+    code = shell(compile_command, directory, compile_log, args.compile_timeout)
+    if code is None:
+        return "compile timeout", time.monotonic() - start
+
+    # The shell reports a compiler killed by a signal as 128 plus the signal number. Only a
+    # compiler that stops on its own with an error means the row does not build.
+    if code < 0 or code > 128:
+        return "compile aborted", time.monotonic() - start
     if code != 0:
         return "no build", time.monotonic() - start
+
     log_path = os.path.join(directory, "run.log")
     code = shell(run_command, directory, log_path, args.timeout)
     seconds = time.monotonic() - start
@@ -409,6 +424,13 @@ def run_one(name, row, test, tests, args):
     with open(log_path, errors="replace") as log:
         passed = code == 0 and any("TEST PASSED" in line for line in log)
     return ("passed" if passed else "failed"), seconds
+
+
+def compile_errors(name, args, count=3):
+    with open(os.path.join(args.out, name, "compile.log"), errors="replace") as log:
+        lines = [line.rstrip() for line in log if not line.startswith("$ ") and line.strip()]
+    errors = [line for line in lines if "error" in line.lower()]
+    return (errors or lines[-count:])[:count]
 
 
 def run(args):
@@ -449,9 +471,12 @@ def run(args):
     failed_baselines = [test for test, result in baseline.items() if result != "passed"]
     for test in failed_baselines:
         print("FAIL  baseline %s %s" % (test, baseline[test]))
+        if baseline[test] == "no build":
+            for line in compile_errors("baseline_" + test.replace("/", "_"), args):
+                print("      " + line)
 
     counts = {TABLE: {}, HAND_TABLE: {}}
-    open_survivors = waived = hand_open = 0
+    open_survivors = waived = hand_open = unfinished = 0
     for row in rows:
         outcome = results[row["id"]].result()[0] if row["id"] in results else "baseline failed"
         seconds = results[row["id"]].result()[1] if row["id"] in results else 0.0
@@ -460,6 +485,7 @@ def run(args):
         if proof == "equivalent" and not os.path.exists("dv/equivalence/%s.eqy" % row["id"]):
             proof = "unproved"
         hand = row["table"] == HAND_TABLE
+        unfinished += state in UNFINISHED
         if state != "killed" and proof in ("equivalent", "waived") and not hand:
             label = proof
             waived += proof == "waived"
@@ -468,12 +494,15 @@ def run(args):
             if hand:
                 hand_open += state != "killed"
             else:
-                open_survivors += state in ("survived", "timeout", "baseline failed")
+                open_survivors += state in ("survived", "timeout", "baseline failed") + UNFINISHED
         counts[row["table"]][label] = counts[row["table"]].get(label, 0) + 1
         print(
             "%-10s %s %-16s %-28s %5.1f s  %s"
             % (label.upper(), row["id"], row["unit"], row["test"], seconds, row["new"])
         )
+        if state == "no build":
+            for line in compile_errors(row["id"], args):
+                print("      " + line)
         if args.update and (hand or proof not in ("equivalent", "waived")):
             row["state"] = state
         if args.update and state != "line gone":
@@ -496,7 +525,10 @@ def run(args):
             )
             print("%s: %d run, %s" % (title, run_count, summary))
     failed = False
-    if failed_baselines or open_survivors > 2 or waived > 2:
+    if unfinished:
+        print("mutants: FAILED, %d rows without a finished compile" % unfinished)
+        failed = True
+    if failed_baselines or open_survivors or waived > 2:
         print("mutants: FAILED, %d survivors without proof or waiver" % open_survivors)
         failed = True
     if hand_open:
@@ -533,6 +565,7 @@ def main():
     run_parser.add_argument("--out", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--timeout", type=int, default=300)
+    run_parser.add_argument("--compile-timeout", type=int, default=600)
     run_parser.add_argument("--bench", nargs=4, action="append", default=[])
     run_parser.add_argument("--unit", nargs=4, action="append", default=[])
     run_parser.add_argument("--sim-compile", required=True)
