@@ -398,6 +398,8 @@ module tb;
   `include "tb_tests_cover.svh"
   `include "tb_tests_ratio.svh"
   `include "tb_tests_pulse.svh"
+  `include "tb_tests_close.svh"
+  `include "tb_tests_cs_close.svh"
 
   initial begin
     int assertions_watched;
