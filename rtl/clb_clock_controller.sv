@@ -68,6 +68,10 @@ module clb_clock_controller
   logic                                fast_idle_sync;
   logic                                done_sync;
 
+  // done as the engine sees it
+  logic                                done_held_q;
+  logic                                done_seen;
+
   clb_reset_sync u_fast_reset_sync (
       .clk      (func_clk),
       .rst_n_in (bist_rst_n),
@@ -221,6 +225,18 @@ module clb_clock_controller
     end
   end
 
+  // done report
+  // Done and idle change at one func_clk edge but cross a cycle apart in either order, and the
+  // slow gate opens on idle, so done is reported until idle has also been seen. A fast side
+  // seen to leave test mode ends the hold too, because on its way to functional mode it can
+  // show idle for too short a time to be seen.
+  assign done_seen = done_sync || (done_held_q && !fast_idle_sync && ack_sync);
+
+  always_ff @(posedge bist_clk or negedge engine_rst_n) begin
+    if (!engine_rst_n) done_held_q <= 1'b0;
+    else done_held_q <= done_seen;
+  end
+
   // capture watchdog
   // The rise and the fall of done are each timed from their own request edge.
   logic                      capture_req_q;
@@ -231,7 +247,7 @@ module clb_clock_controller
   logic [WATCHDOG_WIDTH-1:0] capture_count_q;
 
   assign capture_pending = !done_fault_q &&
-      (capture_req ? !done_sync : capture_launch_q || done_sync);
+      (capture_req ? !done_seen : capture_launch_q || done_seen);
   assign capture_restart = !capture_pending || (capture_req != capture_req_q);
   assign capture_expired = !capture_restart && watchdog_tick && (capture_count_q == WATCHDOG_LAST);
 
@@ -266,7 +282,7 @@ module clb_clock_controller
   // outputs
   assign test_ack     = test_mode && test_ack_q && !done_fault_q;
   assign mode_open    = mode_pending && (!mode_fault_q || test_mode != test_mode_q);
-  assign capture_done = done_sync;
+  assign capture_done = done_seen;
   assign fast_idle    = fast_idle_sync;
   assign fault_set    = fault_set_q;
   assign done_fault   = done_fault_q;
@@ -408,6 +424,21 @@ module clb_clock_controller
   slow_open_on_shift :
   assert property (@(posedge bist_clk) disable iff (!engine_rst_n)
       slow_gate_enable |-> shift_en && test_ack_q && !capture_launch_q && !done_fault_q);
+
+  // The acknowledge is registered once more, as the engine registers it for TEST_ACTIVE. A
+  // request withdrawn before done is still held, which only a testbench does, so the check
+  // also waits for the launch to drop.
+  logic acknowledged_q;
+
+  always_ff @(posedge bist_clk or negedge engine_rst_n) begin
+    if (!engine_rst_n) acknowledged_q <= 1'b0;
+    else acknowledged_q <= test_ack;
+  end
+
+  shift_opens_slow_gate :
+  assert property (@(posedge bist_clk) disable iff (!engine_rst_n)
+      shift_en && test_mode && acknowledged_q && !capture_req && !capture_done && !done_fault &&
+      !capture_launch_q |-> slow_gate_enable);
 
   fault_holds_ack :
   assert property (@(posedge bist_clk) disable iff (!engine_rst_n) done_fault_q |-> !test_ack);

@@ -251,6 +251,19 @@ module clb_formal_clock
 
   assign fast_in_test = u_controller.fast_state_q == FAST_TEST;
 
+  // shifts owed a slow gate pulse
+  // The acknowledge is registered once more, as the engine registers it for TEST_ACTIVE.
+  logic acknowledged_q;
+  logic shift_owed;
+
+  always_ff @(posedge bist_clk or negedge engine_rst_n) begin
+    if (!engine_rst_n) acknowledged_q <= 1'b0;
+    else acknowledged_q <= test_ack && !done_fault;
+  end
+
+  assign shift_owed = shift_en && test_mode && acknowledged_q && !capture_req && !capture_done &&
+      !done_fault;
+
 `ifdef FORMAL
   gates_exclusive :
   assert property (@(posedge step_clk) first_step || reset_window || !(fast_latched && slow_latched));
@@ -290,6 +303,10 @@ module clb_formal_clock
   capture_fault_in_time :
   assert property (@(posedge step_clk) first_step || !engine_rst_n || !capture_overdue ||
                    done_fault);
+
+  shift_opens_slow_gate :
+  assert property (@(posedge step_clk) first_step || !engine_rst_n || !shift_owed ||
+                   u_controller.slow_gate_enable);
 
 `else
   gates_exclusive :
@@ -344,6 +361,11 @@ module clb_formal_clock
   assert property (@(posedge step_clk) disable iff (first_step || !engine_rst_n)
       capture_overdue |-> done_fault)
   else $error("capture without done not reported in time");
+
+  shift_opens_slow_gate :
+  assert property (@(posedge step_clk) disable iff (first_step || !engine_rst_n)
+      shift_owed |-> u_controller.slow_gate_enable)
+  else $error("shift in acknowledged test mode without a slow gate pulse");
 `endif
 
 endmodule

@@ -21,6 +21,13 @@ module tb_clock_controller;
   // it, at the resume edge, one to four func_clk periods after it, and at a random point
   localparam int unsigned REWRITE_PHASES = 7;
 
+  // done bit and last stage of the synchronizer towards bist_clk, and the extra-flop choices
+  // that put done or idle one cycle behind the other
+  localparam int unsigned SYNC_DONE = 0;
+  localparam int unsigned SYNC_LAST = 1;
+  localparam logic [2:0] SYNC_DONE_LATE = 3'b001;
+  localparam logic [2:0] SYNC_IDLE_LATE = 3'b010;
+
   // a round takes up to about 14,000 bist_clk cycles
   localparam int unsigned ROUND_WATCHDOG_CYCLES = 50_000;
 
@@ -94,6 +101,8 @@ module tb_clock_controller;
     int unsigned double_faults;
     int unsigned discarded_requests;
     int unsigned mode_restarts;
+    int unsigned out_of_step[2];
+    int unsigned mid_train_leaves;
     int unsigned ends_reached[3][2];
 
     function void expect_true(bit condition, string what);
@@ -237,6 +246,62 @@ module tb_clock_controller;
     log.mid_train_stops++;
     log.watchdog_faults++;
 
+    capture($urandom_range(MAX_PULSES - 1, 0), 1'b0);
+    shift_burst(2);
+    leave_test_mode();
+  endtask
+
+  // func_clk stops in mid-train and test mode is left before it resumes. The fast side then
+  // finishes the train and passes its idle state for as little as one func_clk cycle on the way
+  // to functional mode, which must still close the handshake.
+  task automatic left_in_mid_train();
+    int unsigned rises_before;
+    int unsigned pulses;
+    int unsigned faults_before;
+    int unsigned answer_cycles;
+    time         start;
+    time         deadline;
+    bit          faulted;
+    enter_test_mode();
+    pulses = $urandom_range(MAX_PULSES - 1, 1);
+    pulse_count = PULSE_FIELD_WIDTH'(pulses);
+    answer_cycles = pulses + 16;
+    faults_before = fault_pulses;
+    #1;
+    rises_before = dom_rises;
+    @(posedge bist_clk);
+    capture_req <= 1'b1;
+    start = $time;
+    wait (dom_rises != rises_before);
+    @(negedge func_clk);
+    func_running = 1'b0;
+    hold_request_until_answer(start, faulted);
+    log.expect_true(faulted, "left in mid-train: no done_fault");
+
+    @(posedge bist_clk);
+    test_mode <= 1'b0;
+    bist_cycles($urandom_range(8, 1));
+    func_running = 1'b1;
+
+    // the train ends before done rises, and the fast gate opens only after done has been seen
+    deadline = $time + 16 * bist_period() + answer_cycles * func_period();
+    while (capture_done !== 1'b1 && $time < deadline) @(posedge bist_clk);
+    log.expect_true(capture_done === 1'b1, "left in mid-train: train not finished");
+    log.expect_true(dom_rises - rises_before == pulses + 1, $sformatf(
+                    "left in mid-train: %0d pulses for PULSES %0d", dom_rises - rises_before, pulses
+                    ));
+
+    deadline = $time + 24 * bist_period() + 24 * func_period();
+    while ((capture_done !== 1'b0 || done_fault !== 1'b0 || mode_open !== 1'b0) && $time < deadline)
+      @(posedge bist_clk);
+    log.expect_true(capture_done === 1'b0 && done_fault === 1'b0 && mode_open === 1'b0,
+                    "left in mid-train: handshake or leave not closed");
+    finish_leave();
+    log.expect_true(fault_pulses == faults_before + 1, "left in mid-train: fault_set count");
+    log.mid_train_leaves++;
+    log.watchdog_faults++;
+
+    expect_quiet_reentry("left in mid-train");
     capture($urandom_range(MAX_PULSES - 1, 0), 1'b0);
     shift_burst(2);
     leave_test_mode();
@@ -1044,6 +1109,84 @@ module tb_clock_controller;
     leave_test_mode();
   endtask
 
+  // Done falls and idle rises at one func_clk edge, and either bit may cross a cycle after the
+  // other. One of them is held on its extra synchronizer flop for a whole capture, and the
+  // shift starts in the cycle after done is seen low, as after a last capture-window cycle.
+  task automatic done_idle_out_of_step(bit idle_late);
+    int unsigned pulses;
+    int unsigned length;
+    int unsigned rises_before;
+    int unsigned answer_cycles;
+    time         deadline;
+    bit          apart;
+    enter_test_mode();
+    pulses = $urandom_range(MAX_PULSES - 1, 0);
+    length = $urandom_range(4, 1);
+    pulse_count = PULSE_FIELD_WIDTH'(pulses);
+    answer_cycles = pulses + 12;
+    bist_cycles(4);
+
+    // Both bits are steady, so moving one onto its extra flop drops no transition. The
+    // output is forced rather than the choice, which is a variable of the synchronizer model.
+    @(negedge bist_clk);
+    if (idle_late)
+      force dut.u_to_slow_sync.q = (dut.u_to_slow_sync.stage[SYNC_LAST] & ~SYNC_IDLE_LATE) |
+          (dut.u_to_slow_sync.extra & SYNC_IDLE_LATE);
+    else
+      force dut.u_to_slow_sync.q = (dut.u_to_slow_sync.stage[SYNC_LAST] & ~SYNC_DONE_LATE) |
+          (dut.u_to_slow_sync.extra & SYNC_DONE_LATE);
+
+    // the request is dropped at the edge that first sees done, as the engine drops it
+    @(posedge bist_clk);
+    capture_req <= 1'b1;
+    #1;
+    rises_before = dom_rises;
+    capture_rise_seen = 1'b0;
+    in_capture = 1'b1;
+    deadline = $time + 12 * bist_period() + answer_cycles * func_period();
+    do @(posedge bist_clk); while (capture_done !== 1'b1 && $time < deadline);
+    log.expect_true(capture_done === 1'b1, "out of step: done not raised");
+    capture_req <= 1'b0;
+
+    // each edge reads the levels of the cycle that it ends
+    apart = 1'b0;
+    deadline = $time + 12 * bist_period() + 12 * func_period();
+    do begin
+      @(posedge bist_clk);
+      if (idle_late) apart |= dut.u_to_slow_sync.q[SYNC_DONE] === 1'b0 && fast_idle === 1'b0;
+      else apart |= dut.u_to_slow_sync.q[SYNC_DONE] === 1'b1 && fast_idle === 1'b1;
+    end while (capture_done !== 1'b0 && $time < deadline);
+    log.expect_true(capture_done === 1'b0, "out of step: done not dropped");
+    log.expect_true(fast_idle === 1'b1, "out of step: done reported low before idle was seen");
+    log.expect_true(apart, $sformatf(
+                    "out of step: %s not seen a cycle late", idle_late ? "idle" : "done"));
+    if (apart) log.out_of_step[idle_late]++;
+    in_capture = 1'b0;
+    log.expect_true(
+        dom_rises - rises_before == pulses + 1, $sformatf(
+        "out of step: %0d capture pulses for PULSES %0d", dom_rises - rises_before, pulses));
+
+    // shift in the very next cycle
+    shift_en <= 1'b1;
+    #1;
+    rises_before = dom_rises;
+    bist_cycles(length - 1);
+    @(posedge bist_clk);
+    shift_en <= 1'b0;
+    #1;
+    log.expect_true(dom_rises - rises_before == length, $sformatf(
+                    "out of step: %0d dom_clk pulses for %0d shifts right after done fell",
+                    dom_rises - rises_before,
+                    length
+                    ));
+    log.shifts += length;
+
+    bist_cycles(2);
+    @(negedge bist_clk);
+    release dut.u_to_slow_sync.q;
+    leave_test_mode();
+  endtask
+
   initial begin
     int unsigned seed;
     int unsigned assertions;
@@ -1069,12 +1212,14 @@ module tb_clock_controller;
         test_session();
         functional_resets();
       end
+      done_idle_out_of_step(round % 2 == 0);
       if (round % 4 == 1) stopped_func_clk();
       if (round % 4 == 2) done_never_falls();
       if (round % 4 != 0) withdrawn_capture();
       capture_on_stopped_clock(1'b0);
       capture_on_stopped_clock(1'b1);
       capture_stopped_mid_train();
+      left_in_mid_train();
       held_count_rewrite(round % REWRITE_PHASES);
       leave_with_open_request();
       if (round % 2 == 1) stuck_mode_and_capture();
@@ -1089,7 +1234,12 @@ module tb_clock_controller;
              log.late_answers, log.late_restarts);
     $display("mid-train stops %0d, stuck mode and capture %0d, open requests left %0d",
              log.mid_train_stops, log.double_faults, log.discarded_requests);
-    $display("test-mode watchdog restarts %0d", log.mode_restarts);
+    $display("test-mode watchdog restarts %0d, test mode left in mid-train %0d", log.mode_restarts,
+             log.mid_train_leaves);
+    $display("done and idle out of step, idle late %0d, done late %0d", log.out_of_step[1],
+             log.out_of_step[0]);
+    log.expect_true(log.out_of_step[0] != 0 && log.out_of_step[1] != 0,
+                    "done and idle not seen out of step in both orders");
     foreach (log.held_rewrites[phase]) begin
       $display("held count rewrites at phase %0d: %0d", phase, log.held_rewrites[phase]);
       log.expect_true(log.held_rewrites[phase] != 0, $sformatf(
