@@ -582,3 +582,40 @@ found by recomputing the argument of the pulse count's bound.
      - a copy of the constraints with a renamed pattern, read by the timer
        and by synthesis
 
+
+Review of the capture close
+---------------------------
+
+A probe of release 1.2 found the fault below. Its fix was reviewed by a
+reviewer with only the requirements, the specification and the change, who
+worked the out-of-step cases, TEST_MODE cleared in mid-capture, fault release,
+stopped clocks and resets through a model of one controller and its engine and
+found no further fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IM-5
+     - LBIST with SE_SETTLE 0, ``bist_clk`` 2.5 ns, ``func_clk[1]`` 2.18 ns,
+       PULSES[1] 3 and a window of about the least length that completes.
+       Leaving FAST_DONE clears done and sets idle at one ``func_clk`` edge,
+       and the two bits can reach ``bist_clk`` a cycle apart. The engine took
+       the handshake as closed when done was seen low in the last window
+       cycle, while the slow gate opened on idle a cycle later, so
+       ``dom_clk[1]`` missed the first shift pulse of the unload and a good
+       core ended with FAIL and no CAPTURE_TIMEOUT.
+     - high
+     - The controller reports done to the engine until the fast side has
+       also been seen idle, or has been seen to leave test mode, since on its
+       way to functional mode it can show idle too briefly to be seen. The
+       capture watchdog's fall uses the same report. A handshake that closes
+       too late for its window now ends the run with CAPTURE_TIMEOUT.
+     - ``capture_close_shift``, ``cs_capture_close_shift``,
+       ``unit/clock_controller`` (``done_idle_out_of_step``,
+       ``left_in_mid_train``), clock proof ``shift_opens_slow_gate``

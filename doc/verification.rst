@@ -354,6 +354,16 @@ watchdog ends it after 50,000 cycles a round.
      - PULSES + 1 pulses for the count at the request, whatever the phase of
        the write, and the written count for the next request. Every phase
        must be run at least once
+   * - Done and idle reaching ``bist_clk`` a cycle apart, either one
+       held on its extra synchronizer flop, with the request dropped when done
+       is seen and a shift in the cycle after done is reported low
+       (``done_idle_out_of_step``)
+     - Done reported until idle has been seen, PULSES + 1 capture pulses, and
+       a slow gate pulse in every shift cycle. Both orders must be run
+   * - ``func_clk`` stopped in mid-train and test mode left before it resumes
+       (``left_in_mid_train``)
+     - The train finished, the handshake and the mode change closed although
+       idle can be too short to be seen, one fault, no pulse after re-entry
    * - A stuck capture and then a stuck change to functional mode
      - One fault from each watchdog at its own limit, ``mode_open`` closed by
        the fault, the request dropped, no pulse after re-entry until a new
@@ -695,6 +705,25 @@ The sweep tests print how often each outcome of their sweep occurred.
        none a ``func_clk`` edge for 150 ``pclk`` cycles after the release. The
        next run gives the new count in every capture and matches the model
      - DR-14
+   * - ``capture_close_shift``
+     - LBIST with SE_SETTLE 0 and ``+clb_sync_random``, ``bist_clk`` at
+       2.5 ns, first the configuration of IM-5 and then three random ones of
+       one to three domains with ``func_clk`` between 1.75 and 3.25 ns, random
+       pulses, SEQUENTIAL or ROTATE. A bisection finds the least window that
+       completes, and windows from 3 below to 3 above it are run, about 106
+       runs a line. Every shift cycle pulses every domain once and every other
+       cycle none. A run without CAPTURE_TIMEOUT matches the model's STATUS
+       and signature, RUN_CYCLES and the cycle of ``bist_done`` follow the
+       formula, and a run with it stops shifting after whole loads
+     - IM-5
+   * - ``cs_capture_close_shift``
+     - The same in compressed scan with the least INIT_CYCLES, the pin raised
+       in the earliest cycle after each capture sequence, and the window
+       stepped down after 10 clean loads and up after a time-out, at least 80
+       completed capture sequences a line. Shift pulses, capture pulses of
+       the model's domains, ``scan_out`` and the chains against the model,
+       and the state after each time-out
+     - IM-5
    * - ``cs_random``
      - Random channel data over several patterns, with a half-length load, a
        load of three extra shifts, and loads that rise 0, 1 or 2 cycles after
@@ -1243,6 +1272,8 @@ request rises only in acknowledged test mode with done low, no fault and no
 shift, and is held until done rises or the domain is faulted. Shifting waits
 until the request and done are low or the domain is faulted. The pulse count
 can change at any ``bist_clk`` edge that ends a cycle without a request.
+A copy of the controller that reports done low as soon as done is seen low,
+before the fast side is seen idle, fails ``shift_opens_slow_gate`` at step 233.
 
 .. list-table::
    :header-rows: 1
@@ -1278,6 +1309,10 @@ can change at any ``bist_clk`` edge that ends a cycle without a request.
      - A test-mode fault rises only in the cycle after a tick
    * - ``capture_fault_in_time``
      - A request whose done has not risen is reported by age 16
+   * - ``shift_opens_slow_gate``
+     - A shift in test mode, with the acknowledge high in the cycle before as
+       the engine registers it for TEST_ACTIVE, the request and done low and
+       no fault, opens the slow gate
 
 Capture scheduler
 ~~~~~~~~~~~~~~~~~
