@@ -93,10 +93,12 @@ Each ``dom_clk[d]`` output carries ``func_clk[d]`` or ``bist_clk`` through one
 clock gate and the clock OR cell of its domain (see `Clock controllers`_). The
 insertion delay from either source to ``dom_clk[d]`` stays within the budget
 below in every domain, for rising and falling edges, at both the WC (slow) and
-the BC (fast) corner of the ASAP7 libraries. The minimum is reached at BC and
-the maximum at WC, and the chip-level clock tree must be balanced against this
-range. Two ``dom_clk`` outputs driven from the same source are therefore
-skewed by at most the width of the range.
+the BC (fast) corner of the ASAP7 libraries. The delays are measured in the
+routed block with no load on the ``dom_clk`` pins and ideal transitions at
+``func_clk`` and ``bist_clk``. The minimum is reached at BC and the maximum at
+WC, and the chip-level clock tree must be balanced against this range. Two
+``dom_clk`` outputs driven from the same source are therefore skewed by at most
+the width of the range.
 
 .. list-table::
    :header-rows: 1
@@ -228,7 +230,8 @@ in `Boundary scan`_.
      - 1
      - ``pclk``
      - 0 (``presetn``)
-     - STATUS.DONE and IRQ_ENABLE.DONE, synchronized to ``pclk``
+     - STATUS.DONE and IRQ_ENABLE.DONE, synchronized to ``pclk``, following
+       them within one ``bist_clk`` period plus four ``pclk`` periods
    * - ``bist_clk``
      - in
      - 1
@@ -294,7 +297,7 @@ in `Boundary scan`_.
      - 1
      - ``bist_clk``
      - 0 (``bist_rst_n``)
-     - Registered copy of CTRL.TEST_MODE
+     - CTRL.TEST_MODE, one ``bist_clk`` cycle later
    * - ``func_clk``
      - in
      - ``NUM_DOMAINS``
@@ -557,7 +560,7 @@ Every other address is unmapped. The fields are:
    * - STATUS
      - 23:16
      - DOMAIN_FAULT
-     - W1C per bit, the domain of the last CLOCK_ERROR events
+     - W1C per bit, set for every domain that a CLOCK_ERROR event reports
    * - CHAIN_CFG
      - 12:0
      - CHAIN_LENGTH
@@ -834,22 +837,25 @@ The register access DR is 43 bits, shifted least significant bit first.
      - 0
 
 The status codes are 0 OK, 1 PENDING (the last access started has not
-completed), 2 ERROR (the last access ended with an error response, was ended by
-an engine reset, or found the engine in reset) and 3 IGNORED (an Update-DR came
-while an access was pending and was dropped). IGNORED stays until the next
-Update-DR that starts an access, and is reported ahead of PENDING.
+completed), 2 ERROR (the last access ended with an error response or was ended
+by an engine reset) and 3 IGNORED (an Update-DR came while an access was
+pending and was dropped). IGNORED stays until the next Update-DR that starts an
+access, and is reported ahead of PENDING.
 Test-Logic-Reset clears the status to OK and the read data to 0. ``tdo`` is 0
 outside Shift-IR and Shift-DR.
 
 Update-DR starts an access with the shifted fields when no access is pending.
 The access has completed when at least 4 ``tck`` periods plus 6 ``bist_clk``
-periods have passed after the rising edge of ``tck`` that leaves Update-DR. At
-50 MHz TCK and 400 MHz ``bist_clk``, a host that spends 4 TCK cycles in
-Run-Test/Idle between Update-DR and Capture-DR finds the access completed. This
-holds once the flush that follows a reset has closed, and the first access
-after a reset has the bound of `First access after a reset`_. A stopped
-``bist_clk`` leaves the access PENDING until the engine is reset, and the engine
-reset then ends it with ERROR.
+periods have passed after the later of the rising edge of ``tck`` that leaves
+Update-DR and the end of the previous access's four-phase handshake. That end
+comes no later than 4 ``tck`` periods plus 5 ``bist_clk`` periods after the
+previous access completed. At 50 MHz TCK and 400 MHz ``bist_clk`` the scan that
+starts an access outlasts the previous handshake, so a host that spends 4 TCK
+cycles in Run-Test/Idle between Update-DR and Capture-DR finds the access
+completed. This holds once the flush that follows a reset has closed, and the
+first access after a reset has the bound of `First access after a reset`_. A
+stopped ``bist_clk`` leaves the access PENDING until the engine is reset, and
+the engine reset then ends it with ERROR.
 
 Test-Logic-Reset, entered by TMS or by ``trst_n``, drops a pending access with
 the outcome that `Resets in mid-access`_ gives, and the next access waits for
@@ -973,8 +979,8 @@ meets it. Every outcome applies a write to all bits of its register in one
      - The access is dropped and the status reads OK. A write was applied once
        before the flush closed, or never.
    * - ``bist_rst_n``
-     - before the take, or while the access waits for the engine to leave
-       reset or for its flush
+     - before the take, so that the access waits for the engine to leave reset
+       and for its flush
      - The access waits and completes normally, executed once after the reset.
        An APB transfer still waiting at cycle 256 ends with PSLVERR and is
        never executed.
@@ -985,7 +991,8 @@ meets it. Every outcome applies a write to all bits of its register in one
        reset, and is then executed after the reset within the bound of
        `First access after a reset`_.
    * - ``bist_rst_n``
-     - later, before the engine's acknowledge has reached the requester
+     - later, before the engine's acknowledge has reached the requester, also
+       while the access still waits for the flush of an earlier reset
      - The access ends with an error (PSLVERR, or status ERROR with read data
        0). A write was applied once before the reset, or never.
    * - ``bist_rst_n``
@@ -1013,8 +1020,9 @@ also for the flag to clear. It then completes without error, unless a later
 reset or the APB time-out ends it. The bounds below hold for every
 synchronizer latency, with A the period of the master's clock and B the
 ``bist_clk`` period. The APB transfer starts in the first ``pclk`` cycle after
-the reset ends, and the TAP access is taken at any rising edge of ``tck`` after
-it (no earlier than the fifth after leaving Test-Logic-Reset).
+``presetn`` or ``bist_rst_n`` rises. The TAP access is taken at any rising edge
+of ``tck`` after ``bist_rst_n`` rises, or after ``trst_n`` or Test-Logic-Reset
+at any rising edge from the fifth after leaving Test-Logic-Reset on.
 
 .. list-table::
    :header-rows: 1
@@ -1216,30 +1224,40 @@ In a capture window the domains in CAPTURE_CFG.DOMAIN_ENABLE capture. In
 SEQUENTIAL mode every enabled domain captures, one after another in ascending
 order, and the handshake of one domain closes before the next domain's request
 is raised. In ROTATE mode pattern p captures only the enabled domain at
-position p mod m in the ascending list of the m enabled domains. A domain
-captures with exactly PULSES[d] + 1 consecutive rising edges of ``dom_clk[d]``
-at the ``func_clk[d]`` rate. Domains that do not capture keep their state. With
+position p mod m in the ascending list of the m enabled domains (in compressed
+scan, p numbers the capture sequences from 0 at START). A domain captures with
+exactly PULSES[d] + 1 consecutive rising edges of ``dom_clk[d]`` at the
+``func_clk[d]`` rate. Domains that do not capture keep their state. With
 DOMAIN_ENABLE zero no domain captures.
 
-The window has a fixed length. Every handshake must have completed (request
-raised, done seen, request dropped, done seen low) within it. If it has not, the
-engine raises no further request, sets STATUS.CAPTURE_TIMEOUT, and ends the run
-with DONE and FAIL set once every request is low and every done that was seen
-has fallen. A window of 0 cycles with a domain to capture therefore always
-times out. A handshake takes about 4 ``func_clk`` periods plus N ``func_clk``
-periods plus 7 ``bist_clk`` periods, so W must allow that for every captured
-domain.
+The window has a fixed length. Every handshake must have closed (request
+raised, done seen, request dropped, done seen low with the fast side idle)
+within it. If it has not, the engine raises no further request, sets
+STATUS.CAPTURE_TIMEOUT, and ends the run with DONE and FAIL set once every
+open handshake has closed. A window of 0 cycles with a domain to capture
+therefore always times out. Every window of 0 cycles ends in the cycle before
+its place, where its time-out and its count in PATTERN_INDEX are taken, so a
+STOP acting in that cycle leaves it uncounted and without a time-out. A
+handshake of domain d closes at most 10 ``bist_clk`` cycles plus
+PULSES[d] + 9 periods of ``func_clk[d]``, rounded up to whole ``bist_clk``
+cycles, after the cycle in which its request is raised. A request can be raised
+in the first window cycle, and in SEQUENTIAL mode in the cycle in which the
+previous domain's handshake is seen closed, so a window one cycle longer than
+the sum of these bounds over the domains it captures never times out while
+every ``func_clk`` runs.
 
 STOP and the end of a run
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 STOP acts in the cycle after the one in which it is served. STOP acting in a
-shift, fill, load or settle cycle ends the run at the end of that cycle. STOP
-acting in a capture window raises no further request and ends the run once the
-open handshake has closed. A run ended by STOP has no result:
-DONE, PASS and FAIL stay clear and ``bist_done`` stays low. However a run ends,
-BUSY stays set until every capture request is low and every done that was seen
-has fallen. ``cut_scan_en`` is 0 while the engine is idle.
+load, fill, settle, shift, init or waiting cycle, or in cycle F + L, ends the
+run at the end of that cycle. A shift cycle in which STOP acts still pulses the
+domain clocks, and its unload value still reaches the MISR, or ``scan_out`` in
+compressed scan, as it would without the STOP. STOP acting in a capture window
+raises no further request and ends the run once the open handshake has closed.
+A run ended by STOP has no result: DONE, PASS and FAIL stay clear and
+``bist_done`` stays low. However a run ends, BUSY stays set until every capture
+handshake has closed. ``cut_scan_en`` is 0 while the engine is idle.
 
 A DOMAIN_FAULT raised by a capture handshake during a run (see
 `Clock controllers`_) ends the run in the same way in either mode. The engine
@@ -1250,6 +1268,11 @@ does not set CAPTURE_TIMEOUT. A compressed-scan run ends as if STOP had been
 written, with no result. A late capture of the faulted domain therefore never
 overlaps the pulses of another domain, and START stays refused while the
 faulted domain holds TEST_ACTIVE clear.
+
+The engine acts on a capture fault in the cycle after its watchdog reports it
+(see `Watchdogs`_), one cycle before DOMAIN_FAULT reads 1. A STOP that acts in
+that cycle or earlier wins, so the run has no result, while CLOCK_ERROR and
+DOMAIN_FAULT are still set.
 
 Compressed-scan mode
 --------------------
@@ -1280,19 +1303,19 @@ any cycle from t1 + 2S + W on (below). Then:
   ring generator as it advances, and is otherwise as in LBIST. The unload value
   of shift s is driven on ``scan_out`` during cycle t0 + 3 + I + s.
 
-Let t1 be the first cycle in which the pin is low again. The capture sequence
-then takes cycles t1 + 1 to t1 + 2S + W: S cycles with ``cut_scan_en`` low, the
-capture window of W cycles, and S cycles with ``cut_scan_en`` high. In cycle
+Let t1 be the first cycle from t0 + I on in which the pin is low. The capture
+sequence then takes cycles t1 + 1 to t1 + 2S + W: S cycles with ``cut_scan_en``
+low, the capture window of W cycles, and S cycles with ``cut_scan_en`` high.
+When S and W are both 0, the empty window ends in cycle t1 + 1. In cycle
 t1 + 1 the shadow mask code becomes the active code, which masks this pattern's
 unload during the next load. The engine is ready for the next load when the
 pin is high in cycle t1 + 2S + W or later, whose init cycle 0 is then cycle
 t1 + 1 + 2S + W, so the pin must stay low for at least 2S + W cycles. If the pin
 rises earlier, STATUS.CAPTURE_OVERRUN is set and the load begins in the first
 cycle after the capture sequence in which the registered pin is high, with init
-cycle 0 using the word registered in that cycle. The I init cycles always run to
-the end. If the pin falls during them, the load has no shift, and the capture
-sequence begins in the first cycle after the init cycles in which the
-registered pin is low (t1 + 1 is then that cycle).
+cycle 0 using the word registered in that cycle. The I init cycles always run
+to the end, whatever the pin does before the last of them. If the pin is low in
+the last init cycle (t0 + I), the load has no shift, and t1 is that cycle.
 
 The first unload after START is fully masked, so ``scan_out`` is 0 during the
 first load. ``scan_out`` is 0 in every cycle that carries no unload value.
@@ -1568,7 +1591,7 @@ reported once is not reported again until a new edge restarts its watchdog.
      - done has been seen high
    * - capture, fall
      - the first cycle with the request low
-     - done has been seen low
+     - the handshake has closed
 
 A test-mode report closes the mode change for the CTRL write rules, but the
 domain keeps its acknowledge, and so TEST_ACTIVE, clear. If its ``func_clk``
@@ -1626,9 +1649,10 @@ itself is given in `STOP and the end of a run`_.
      - Both watchdogs report, each once. When ``func_clk[d]`` resumes, the
        fast side finishes a pulse train that it had begun, and otherwise acts
        on the request and mode levels in the order its synchronizer shows them.
-       A request seen before the mode change is served with P pulses, a
-       request seen after it is dropped unserved. The domain then
-       acknowledges functional mode and its fault is released.
+       A request seen before the mode change is served with P pulses, and a
+       request seen after it or in the same ``func_clk`` cycle is dropped
+       unserved. The domain then acknowledges functional mode and its fault is
+       released.
    * - TEST_MODE is cleared with a request held, and set again
      - The held request is dropped when the domain acknowledges functional
        mode. After re-entry ``dom_clk[d]`` gives no pulse until a new request.
