@@ -131,6 +131,20 @@ Weaknesses
      - Silicon can reorder only bits that change near the same receiving
        edge, so the model adds cases that cannot occur. It cannot hide a
        fault, and the design passes with it.
+   * - The top-level testbench seeds its own stimulus from ``+seed``, which is
+       1 where a line of ``dv/tests.list`` does not give it.
+     - The seed of a line sets only the simulator's random start state and
+       synchronizer latencies, so the random stimulus of a test is drawn from
+       seed 1 in every line that lacks ``+seed``, and two such lines that
+       differ only in their seed (two in the list) repeat it. The lines of
+       ``capture_close_shift`` and ``cs_capture_close_shift`` carry ``+seed``.
+   * - The clock controller's unit testbench runs with the fixed synchronizer
+       latency.
+     - Only ``done_idle_out_of_step`` puts one bit of the synchronizer towards
+       ``bist_clk`` a cycle behind the other, by forcing its output, and only
+       for done and idle. The other pairs of that synchronizer were worked
+       through by reasoning, and the clock proof leaves every bit's latency
+       free.
    * - ``reset_ratio`` checks the first APB access away from 250 MHz
        ``pclk`` and 400 MHz ``bist_clk`` against a bound that it derives.
      - The specification gives that access's PREADY cycle only at those
