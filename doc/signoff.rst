@@ -120,7 +120,9 @@ differ from those built with asynchronous clock groups. On the same RTL the
 large build grew from 11,117 to 11,784 cells and the small build from 5,768 to
 5,834, and the worst ``bist_clk`` setup slack moved from 483.0 to 756.8 ps and
 from 669.5 to 431.4 ps. ``tools/README.rst`` gives the other variants that were
-tried.
+tried. The count moves with small changes of the RTL: the change of release 1.3,
+which adds one flop and a few gates to each clock controller, took the large
+build from 11,816 to 11,107 cells and the small build from 5,857 to 5,878.
 
 Layout
 ------
@@ -227,7 +229,7 @@ runs use the typical-corner cell models without timing.
 Results
 -------
 
-These figures were measured on the RTL and constraints of commit f879f26.
+These figures were measured on the RTL and constraints of commit 120c51b.
 Times are in picoseconds, areas in square micrometres. An insertion delay is
 given as the smallest and the largest over all domains and both edges, and
 each crossing of the other directions is printed by ``make pnr`` as well.
@@ -241,24 +243,24 @@ each crossing of the other directions is printed by ``make pnr`` as well.
      - Target
      - Make target
    * - Cells after synthesis
-     - 11,816
-     - 5,857
+     - 11,107
+     - 5,878
      - at most 12,000 and 6,000
      - ``make synth``
    * - Worst ``bist_clk`` setup slack at synthesis
-     - 619.0
-     - 423.8
+     - 617.0
+     - 483.9
      - at least 375 (15 percent)
      - ``make synth``
    * - Worst ``pclk``, ``tck`` and ``func_clk`` setup slack at synthesis
-     - 2,198.9, 3,326.4 and 574.3
-     - 2,019.5, 2,922.6 and 571.5
+     - 2,306.2, 3,329.3 and 581.5
+     - 2,179.5, 2,922.5 and 571.5
      - not negative
      - ``make synth``
    * - Worst crossing slack at synthesis into ``bist_clk``, ``tck``, ``pclk``
        and ``func_clk``
-     - 1,046.9, 452.5, 447.7 and 274.9
-     - 943.7, 441.8, 450.7 and 274.6
+     - 1,046.2, 458.3, 442.5 and 282.4
+     - 1,010.3, 442.5, 450.7 and 273.9
      - not negative
      - ``make synth``
    * - Synthesized netlist equivalent to the RTL
@@ -277,18 +279,18 @@ each crossing of the other directions is printed by ``make pnr`` as well.
      - passed
      - ``make synth-gate-test``
    * - Cells after layout, without fill and tap cells
-     - 14,008
-     - 6,891
+     - 13,357
+     - 6,950
      - none
      - ``make pnr``
    * - Cell area after layout
-     - 1,918.3
-     - 985.1
+     - 1,890.5
+     - 989.5
      - none
      - ``make pnr``
    * - Nets routed
-     - 14,722 of 14,722
-     - 7,149 of 7,149
+     - 14,071 of 14,071
+     - 7,208 of 7,208
      - all
      - ``make pnr``
    * - Router DRC violations
@@ -297,61 +299,61 @@ each crossing of the other directions is printed by ``make pnr`` as well.
      - 0
      - ``make pnr``
    * - Worst setup slack of the paths within each clock, WC and BC
-     - 570.30 and 790.13
-     - 551.76 and 794.66
+     - 608.40 and 815.55
+     - 547.71 and 793.18
      - not negative
      - ``make pnr``
    * - Worst hold slack of the paths within each clock, WC and BC
-     - 66.51 and 28.86
-     - 54.42 and 24.19
+     - 67.88 and 31.55
+     - 57.91 and 24.93
      - not negative
      - ``make pnr``
    * - Worst setup and hold slack of every timed path, WC
-     - 79.23 and 65.13
-     - 91.11 and 54.42
+     - 85.78 and 64.27
+     - 88.77 and 57.91
      - not negative
      - ``make pnr``
    * - Worst setup and hold slack of every timed path, BC
-     - 140.73 and 22.40
-     - 147.24 and 20.28
+     - 143.92 and 21.93
+     - 145.99 and 21.81
      - not negative
      - ``make pnr``
    * - Worst crossing, WC (``bist_clk`` to ``func_clk``), delay against
        required time
-     - 181.12 against 462.84
-     - 171.05 against 467.51
+     - 171.00 against 460.14
+     - 166.65 against 467.65
      - within the specification's bound
      - ``make pnr``
    * - Worst crossing, BC (``bist_clk`` to ``func_clk``), delay against
        required time
-     - 84.28 against 486.21
-     - 78.81 against 486.84
+     - 78.55 against 485.65
+     - 76.73 against 486.97
      - within the specification's bound
      - ``make pnr``
    * - Flush request through the flush flag, worst of ``tck`` and ``pclk``, WC
        and BC
-     - 345.32 and 164.36 against 1,222.33 and 1,238.26
-     - 343.57 and 162.64 against 1,223.96 and 1,239.18
+     - 347.90 and 167.43 against 1,222.70 and 1,238.31
+     - 352.27 and 167.37 against 1,224.13 and 1,239.15
      - within the specification's bound
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``func_clk``, WC
-     - 90.13 to 120.77
-     - 86.32 to 108.89
+     - 89.27 to 114.22
+     - 88.29 to 111.23
      - within the specification's budget
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``func_clk``, BC
-     - 47.40 to 59.27
-     - 45.28 to 52.76
+     - 46.93 to 56.08
+     - 46.81 to 54.01
      - within the specification's budget
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``bist_clk``, WC
-     - 187.64 to 228.37
-     - 190.35 to 230.29
+     - 181.68 to 221.82
+     - 173.27 to 217.95
      - within the specification's budget
      - ``make pnr``
    * - ``dom_clk`` insertion delay from ``bist_clk``, BC
-     - 100.94 to 115.66
-     - 98.77 to 115.25
+     - 98.50 to 113.14
+     - 93.00 to 113.27
      - within the specification's budget
      - ``make pnr``
    * - Routed netlist equivalent to the RTL

@@ -60,21 +60,14 @@ The tools are listed in `tools/README.rst`, which also says which tool runs each
 
 ## Release
 
-This is release 1.2 of the block. Both builds pass `make pnr` and the netlist checks on the RTL and constraints of this release, the known-issues list (`doc/known_issues.rst`) holds no failing test, missed target, data corruption or hang, and sign-off is described in `doc/signoff.rst`.
+This is release 1.3 of the block. Both builds pass `make pnr` and the netlist checks on the RTL and constraints of this release, the known-issues list (`doc/known_issues.rst`) holds no failing test, missed target, data corruption or hang, and sign-off is described in `doc/signoff.rst`.
 
-Release 1.2 differs from 1.1 as follows:
+Release 1.3 differs from 1.2 as follows:
 
-- Every clock-domain crossing path has a maximum delay in the specification, each with the ordering argument it keeps. `syn/clb.sdc` bounds these paths in place of the asynchronous clock groups and leaves hold across them untimed, and `make pnr` reports and checks the worst crossing of each direction, and the flush request through the flush flag, at both corners. Synthesis now optimizes the crossing paths, which costs cells in both builds.
-- A capture request held after a capture fault keeps the pulse count it was raised with. The clock controller's slow side holds a copy of the count from the launch until done has been seen. Before, a PULSE_CFG write after the fault had released BUSY changed the pulses of the late capture and could reach the fast side mid-change.
-- The synchronizer wrapper's simulation model draws its random extra cycle for each bit, and the proofs leave that choice free for each bit, so two bits of one synchronizer can be seen a cycle apart. The design needed no change for it.
-- The watchdog prescaler is a unit of its own, `clb_watchdog_prescaler`, so `clb_top` holds only instances and wires.
-- New top-level tests cut traffic with each reset at master clocks from 80 times slower to 12.5 times faster than `bist_clk` (`reset_ratio`), and write PULSE_CFG while a faulted capture is held (`pulse_held`).
-
-After the sign-off of release 1.2 only testbenches, proofs and documents changed, and no RTL or constraint file:
-
-- Every testbench adds the assertion failures that the simulator counts to its own verdict, so its last line matches its exit status, and every testbench has a cycle watchdog.
-- The access link bench mixes in epochs whose clock periods are drawn at every edge. They catch a requester that trusts the armed state in the cycle it first sees the flush closed, which is now the hand-chosen deliberate test bug h03.
-- Progress of the access handshake is proved unbounded with the free synchronizer latency of each bit, through nineteen lemmas on the handshake state, in two proof tasks outside CI.
+- A clock controller reports capture done to the engine until its fast side has also been seen idle again, or has been seen to leave test mode. Done and idle change at one `func_clk` edge but can cross a cycle apart, and the slow gate opens on idle. Before, with SE_SETTLE 0, a handshake taken as closed in the last window cycle could leave that domain without its pulse in the first shift cycle, so a good core failed without CAPTURE_TIMEOUT. The capture watchdog's fall uses the same report.
+- New top-level tests sweep the capture window around the least length that completes, in LBIST (`capture_close_shift`) and compressed scan (`cs_capture_close_shift`), with a pulse check of every cycle. The clock controller's assertions and its proof check that a shift in acknowledged test mode with no capture open and no fault opens the slow gate.
+- `make mutants` fails on a compile that times out or is killed and keeps the row, gives compiles their own limit, and fails on any survivor without a proof or waiver. Rows m05 and m14, which had left the table on compile time-outs, are back and killed.
+- The specification corrects the TAP access bound, the ERROR status code, the compressed-scan init cycles and the table of resets in mid-access, gives the capture handshake's length as a bound, and closes several gaps around STOP, empty windows and the port descriptions.
 
 ## Measured results
 
@@ -82,18 +75,18 @@ Each figure names the make target that measured it. Targets are those of the spe
 
 | result | target | large | small | measured by |
 |---|---|---|---|---|
-| standard cells after synthesis (ASAP7, slow corner) | at most 12,000 / 6,000 | 11,816 | 5,857 | `make synth` |
-| worst setup slack at synthesis, bist_clk at 400 MHz | at least 375 ps (15 % of the period) | 619.0 ps | 423.8 ps | `make synth` |
-| worst setup slack at synthesis, pclk at 250 MHz | 0 ps or more | 2,198.9 ps | 2,019.5 ps | `make synth` |
-| worst setup slack at synthesis, tck at 50 MHz | 0 ps or more | 3,326.4 ps | 2,922.6 ps | `make synth` |
-| worst setup slack at synthesis, func_clk at 1.0 GHz | 0 ps or more | 574.3 ps | 571.5 ps | `make synth` |
-| worst crossing slack at synthesis against the specification's bounds | 0 ps or more | 274.9 ps (into func_clk) | 274.6 ps (into func_clk) | `make synth` |
-| nets routed, router DRC violations | all, none | 14,722 of 14,722, 0 | 7,149 of 7,149, 0 | `make pnr` |
-| worst setup slack of the paths within each clock after routing, WC / BC | 0 ps or more | 570.30 / 790.13 ps | 551.76 / 794.66 ps | `make pnr` |
-| worst hold slack of the paths within each clock after routing, WC / BC | 0 ps or more | 66.51 / 28.86 ps | 54.42 / 24.19 ps | `make pnr` |
-| worst crossing path after routing, delay against its required time (the bound less setup), WC / BC | within the specification's bound | 181.12 / 462.84 and 84.28 / 486.21 ps | 171.05 / 467.51 and 78.81 / 486.84 ps | `make pnr` |
-| `dom_clk` insertion delay from `func_clk[d]`, BC min / WC max | 25 to 200 ps | 47.40 / 120.77 ps | 45.28 / 108.89 ps | `make pnr` |
-| `dom_clk` insertion delay from `bist_clk`, BC min / WC max | 50 to 400 ps | 100.94 / 228.37 ps | 98.77 / 230.29 ps | `make pnr` |
+| standard cells after synthesis (ASAP7, slow corner) | at most 12,000 / 6,000 | 11,107 | 5,878 | `make synth` |
+| worst setup slack at synthesis, bist_clk at 400 MHz | at least 375 ps (15 % of the period) | 617.0 ps | 483.9 ps | `make synth` |
+| worst setup slack at synthesis, pclk at 250 MHz | 0 ps or more | 2,306.2 ps | 2,179.5 ps | `make synth` |
+| worst setup slack at synthesis, tck at 50 MHz | 0 ps or more | 3,329.3 ps | 2,922.5 ps | `make synth` |
+| worst setup slack at synthesis, func_clk at 1.0 GHz | 0 ps or more | 581.5 ps | 571.5 ps | `make synth` |
+| worst crossing slack at synthesis against the specification's bounds | 0 ps or more | 282.4 ps (into func_clk) | 273.9 ps (into func_clk) | `make synth` |
+| nets routed, router DRC violations | all, none | 14,071 of 14,071, 0 | 7,208 of 7,208, 0 | `make pnr` |
+| worst setup slack of the paths within each clock after routing, WC / BC | 0 ps or more | 608.40 / 815.55 ps | 547.71 / 793.18 ps | `make pnr` |
+| worst hold slack of the paths within each clock after routing, WC / BC | 0 ps or more | 67.88 / 31.55 ps | 57.91 / 24.93 ps | `make pnr` |
+| worst crossing path after routing, delay against its required time (the bound less setup), WC / BC | within the specification's bound | 171.00 / 460.14 and 78.55 / 485.65 ps | 166.65 / 467.65 and 76.73 / 486.97 ps | `make pnr` |
+| `dom_clk` insertion delay from `func_clk[d]`, BC min / WC max | 25 to 200 ps | 46.93 / 114.22 ps | 46.81 / 111.23 ps | `make pnr` |
+| `dom_clk` insertion delay from `bist_clk`, BC min / WC max | 50 to 400 ps | 98.50 / 221.82 ps | 93.00 / 217.95 ps | `make pnr` |
 | synthesized and routed netlists equal to the RTL | proved | proved | proved | `make synth-equiv`, `make pnr-equiv` |
 | synthesized netlist leaves reset from unknown values with every control output known | yes | yes | yes | `make synth-gate-sim` |
 | `lbist` run on the synthesized netlist against the model | passes | passes | passes | `make synth-gate-test` |
@@ -106,7 +99,7 @@ Each figure names the make target that measured it. Targets are those of the spe
 | minimum phase separation of the phase shifter outputs (cycles) | at least 4,111 | 88,568,332,018,364 | 358,776,460,562,867 | `make test` (galois check) |
 | line and branch coverage of `rtl/` | at least 90 % | 97.8 % of 1,062 lines, 97.9 % of 1,273 branches (both builds merged) | | `make coverage` |
 | cover points of the test plan | every bin hit | every bin hit in both builds | | `make coverage` |
-| drawn mutants of 30, hand-chosen faults of 3 | at most 2 survivors, every hand-chosen fault killed | 29 killed and 1 proved equivalent, all three hand-chosen faults killed | | `make mutants` |
+| drawn mutants (32 rows), hand-chosen faults of 3 | every survivor proved equivalent or waived, at most 2 waived, every hand-chosen fault killed | 31 killed and 1 proved equivalent, all three hand-chosen faults killed | | `make mutants` |
 | access-handshake proofs | every task passes | seven properties unbounded, progress bounded at 144 steps | | `make formal` |
 | access-handshake progress with the free synchronizer latency | proved | unbounded, APB 23 minutes, TAP 18 minutes (outside CI) | | `make formal-proof-access.apb_progress_lemmas`, `make formal-proof-access.tap_progress_lemmas` |
 | `make ci-full` from a clean clone, 8 cores | half an hour | 26 minutes, 536 passed, 0 failed | | `.ci/run` |
