@@ -708,9 +708,11 @@ module tb_clock_controller;
   endtask
 
   // engine operations in test mode
-  task automatic shift_burst(int unsigned length);
+  // at_edge starts the burst at the current bist_clk edge, as the engine shifts in the cycle
+  // right after a window
+  task automatic shift_burst(int unsigned length, bit at_edge = 1'b0);
     int unsigned rises_before;
-    @(posedge bist_clk);
+    if (!at_edge) @(posedge bist_clk);
     shift_en <= 1'b1;
     #1;
     rises_before = dom_rises;
@@ -1167,19 +1169,7 @@ module tb_clock_controller;
         "out of step: %0d capture pulses for PULSES %0d", dom_rises - rises_before, pulses));
 
     // shift in the very next cycle
-    shift_en <= 1'b1;
-    #1;
-    rises_before = dom_rises;
-    bist_cycles(length - 1);
-    @(posedge bist_clk);
-    shift_en <= 1'b0;
-    #1;
-    log.expect_true(dom_rises - rises_before == length, $sformatf(
-                    "out of step: %0d dom_clk pulses for %0d shifts right after done fell",
-                    dom_rises - rises_before,
-                    length
-                    ));
-    log.shifts += length;
+    shift_burst(length, 1'b1);
 
     bist_cycles(2);
     @(negedge bist_clk);
