@@ -710,8 +710,9 @@ The sweep tests print how often each outcome of their sweep occurred.
        2.5 ns, first the configuration of IM-5 and then three random ones of
        one to three domains with ``func_clk`` between 1.75 and 3.25 ns, random
        pulses, SEQUENTIAL or ROTATE. A bisection finds the least window that
-       completes, and windows from 3 below to 3 above it are run, about 106
-       runs a line. Every shift cycle pulses every domain once and every other
+       completes, which must not exceed the specification's bound, and windows
+       from 3 below to 3 above it are run, about 106 runs a line. No window at
+       or above the bound may time out. Every shift cycle pulses every domain once and every other
        cycle none. A run without CAPTURE_TIMEOUT matches the model's STATUS
        and signature, RUN_CYCLES and the cycle of ``bist_done`` follow the
        formula, and a run with it stops shifting after whole loads
@@ -720,7 +721,8 @@ The sweep tests print how often each outcome of their sweep occurred.
      - The same in compressed scan with the least INIT_CYCLES, the pin raised
        in the earliest cycle after each capture sequence, and the window
        stepped down after 10 clean loads and up after a time-out, at least 80
-       completed capture sequences a line. Shift pulses, capture pulses of
+       completed capture sequences a line. No window at or above the
+       specification's bound may time out. Shift pulses, capture pulses of
        the model's domains, ``scan_out`` and the chains against the model,
        and the state after each time-out
      - IM-5

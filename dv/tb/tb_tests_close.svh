@@ -144,20 +144,21 @@
     reg_write_ok(MASTER_APB, ADDR_STATUS, STATUS_W1C_MASK);
   endtask
 
-  // handshake length that the specification gives, in bist_clk cycles
-  function automatic int close_estimate(lbist_cfg_t cfg);
+  // Least window that the specification promises never times out: one cycle more than the
+  // handshake bounds of the domains a window captures, each 10 bist_clk cycles plus
+  // PULSES[d] + 9 func_clk periods rounded up.
+  function automatic int close_window_bound(lbist_cfg_t cfg);
     int total = 0;
     int longest = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       if (cfg.domains[d]) begin
-        int pulses = 32'(cfg.pulses[2*d+:2]) + 1;
-        int span = ((4 + pulses) * 2 * func_half[d] + 7 * 2 * bist_half + 2 * bist_half - 1) /
-            (2 * bist_half);
+        int periods = 32'(cfg.pulses[2*d+:2]) + 9;
+        int span = 10 + (periods * func_half[d] + bist_half - 1) / bist_half;
         total += span;
         if (span > longest) longest = span;
       end
     end
-    return cfg.rotate ? longest : total;
+    return 1 + (cfg.rotate ? longest : total);
   endfunction
 
   // Every configuration first runs with a window that is ample and sets EXPECT to the model's
@@ -194,14 +195,19 @@
     end
     least = high;
 
+    check(least <= close_window_bound(cfg),
+          $sformatf("least window %0d above the bound %0d", least, close_window_bound(cfg)));
+
     for (int run = 0; run < sweep; run++) begin
       cfg.window = least - spread + run % (2 * spread + 1);
       if (cfg.window < 0) cfg.window = 0;
       close_run(cfg, timed_out);
+      check(!timed_out || cfg.window < close_window_bound(cfg),
+            $sformatf("window %0d timed out, bound %0d", cfg.window, close_window_bound(cfg)));
     end
 
-    $display("domains %b pulses %h %s: least window %0d, estimate %0d",
-             cfg.domains[NUM_DOMAINS-1:0], cfg.pulses, mode, least, close_estimate(cfg));
+    $display("domains %b pulses %h %s: least window %0d, bound %0d",
+             cfg.domains[NUM_DOMAINS-1:0], cfg.pulses, mode, least, close_window_bound(cfg));
     $display("  %0d runs, %0d timed out, %0d lost a shift pulse", close_runs - runs,
              close_timeouts - timeouts, close_lost_runs - lost);
   endtask

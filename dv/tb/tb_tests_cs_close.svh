@@ -210,21 +210,6 @@
           $sformatf("%s: %0d unload cycles never checked", what, cs_expect_value.size()));
   endtask
 
-  // handshake time per the specification, in whole bist_clk cycles
-  function automatic int cs_close_estimate(lbist_cfg_t cfg);
-    int total = 0;
-    int longest = 0;
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      if (cfg.domains[d]) begin
-        int pulses = 32'(cfg.pulses[2*d+:2]) + 1;
-        int span = ((4 + pulses) * 2 * func_half[d] + 8 * 2 * bist_half - 1) / (2 * bist_half);
-        total += span;
-        if (span > longest) longest = span;
-      end
-    end
-    return cfg.rotate ? longest : total;
-  endfunction
-
   // With SE_SETTLE 0 a capture sequence is its window alone, and the first shift after it comes
   // INIT_CYCLES + 1 cycles after the window. The window steps down after every run of `steady`
   // loads that completes and up after every timeout, so most captures end close to its end.
@@ -249,11 +234,12 @@
     cfg.length = plusarg_int("length", 8);
     if (!$test$plusargs("pulses=")) cfg.pulses = $urandom & ((1 << (2 * NUM_DOMAINS)) - 1);
     standard = capture_window(cfg);
-    window = plusarg_int("window_start", cs_close_estimate(cfg));
+    // the least window that completes lies about a sixth below the bound
+    window = plusarg_int("window_start", close_window_bound(cfg) * 5 / 6);
     cs_close_pulse_cfg = cfg.pulses;
-    $display("%s, domains %02h, PULSE_CFG %04h: estimate %0d cycles, standard window %0d",
+    $display("%s, domains %02h, PULSE_CFG %04h: bound %0d cycles, standard window %0d",
              cfg.rotate ? "ROTATE" : "SEQUENTIAL", cfg.domains, cfg.pulses,
-             cs_close_estimate(cfg), standard);
+             close_window_bound(cfg), standard);
 
     cs_setup();
     enter_test_mode(MASTER_APB, 1'b1);
@@ -284,9 +270,9 @@
       if (timed_out) begin
         timeouts++;
         timeouts_at[window]++;
-        check(window < standard,
-              $sformatf("capture timeout with a window of %0d cycles, standard window %0d",
-                        window, standard));
+        check(window < close_window_bound(cfg),
+              $sformatf("capture timeout with a window of %0d cycles, bound %0d", window,
+                        close_window_bound(cfg)));
         if (window >= standard) break;
         window++;
       end else if (window > 5) begin
