@@ -1,7 +1,8 @@
 FORMAL_DIR := build/formal
-FORMAL_TASKS := access.apb access.apb_data access.apb_progress access.apb_cover \
-	access.tap access.tap_data access.tap_progress access.tap_cover \
-	clock.prove sequencer.prove sequencer.cover
+# the longest proofs come first, so that each starts in a free slot at once
+FORMAL_TASKS := access.apb_progress access.tap_progress clock.prove \
+	access.apb access.tap access.apb_data access.tap_data \
+	access.apb_cover access.tap_cover sequencer.prove sequencer.cover
 FORMAL_BENCHES := access clock sequencer
 
 .PHONY: formal formal-proofs formal-sims
