@@ -45,10 +45,12 @@ ci: RUNNER_EXTRA = --command lint '$(MAKE) --no-print-directory lint' \
 ci: test
 
 # a missing fragment leaves its target without a rule, which fails the run
+# The mutants yield the processor to the proofs, whose longest task runs on one core and
+# decides when ci-full ends.
 ci-full: RUNNER_EXTRA = --command lint '$(MAKE) --no-print-directory lint' \
 	--command elab '$(MAKE) --no-print-directory elab' \
 	--command formal '$(MAKE) --no-print-directory formal' \
-	--command mutants '$(MAKE) --no-print-directory mutants' \
+	--command mutants 'nice -n 10 $(MAKE) --no-print-directory mutants' \
 	--after coverage '$(MAKE) --no-print-directory coverage'
 ci-full: test
 
