@@ -1358,8 +1358,10 @@ Proof tasks
 ~~~~~~~~~~~
 
 ``make formal`` runs every task below and the three benches side by side, as
-many at once as the machine has cores, and fails on a failed, unknown or
-unfinished proof. A depth counts proof steps.
+many at once as the machine has cores, the longest proofs first, and fails on
+a failed, unknown or unfinished proof. A depth counts proof steps. In
+``make ci-full`` the mutants run at a lower priority, because the clock proof,
+about 14 minutes of one core, decides when the run ends.
 
 .. list-table::
    :header-rows: 1
@@ -1755,7 +1757,7 @@ Results
      - Make target
    * - Line and branch coverage of ``rtl/``, both builds merged
      - at least 90 percent
-     - 97.8 percent of 1,062 lines, 97.9 percent of 1,273 branches
+     - 97.8 percent of 1,068 lines, 97.9 percent of 1,281 branches
      - ``make coverage``
    * - Cover point bins
      - every bin in each build
