@@ -41,6 +41,19 @@
     else apb_read(word_addr, rdata, error);
   endtask
 
+  // a write that the model is told of separately, or not at all
+  task automatic raw_write(int master, int word_addr, logic [31:0] wdata, output bit error);
+    logic [31:0] rdata;
+    logic [1:0] status;
+    int cycles;
+    if (master == MASTER_TAP) begin
+      tap_access_raw(1'b1, word_addr, wdata, rdata, status);
+      error = status != ACCESS_OK;
+    end else begin
+      apb_transfer(1'b1, word_addr * 4, wdata, 4'hF, rdata, error, cycles);
+    end
+  endtask
+
   task automatic reg_write_ok(int master, int word_addr, logic [31:0] wdata);
     bit error;
     reg_write(master, word_addr, wdata, error);
@@ -117,18 +130,10 @@
   // change is open. The first one accepted tells the model that the change has closed.
   task automatic wait_mode_change_closed(int master, int limit);
     logic [31:0] ctrl;
-    logic [31:0] rdata;
-    logic [1:0] status;
     bit error;
-    int cycles;
     reg_read(master, ADDR_CTRL, ctrl, error);
     for (int i = 0; i < limit; i++) begin
-      if (master == MASTER_TAP) begin
-        tap_access_raw(1'b1, ADDR_CTRL, ctrl, rdata, status);
-        error = status != ACCESS_OK;
-      end else begin
-        apb_transfer(1'b1, ADDR_CTRL * 4, ctrl, 4'hF, rdata, error, cycles);
-      end
+      raw_write(master, ADDR_CTRL, ctrl, error);
       if (!error) begin
         clb_model_mode_change_closed();
         model_write(master, ADDR_CTRL, ctrl, 4'hF, 1'b0);

@@ -232,26 +232,22 @@
     return cfg;
   endfunction
 
-  task automatic cs_configure(lbist_cfg_t cfg, int init);
+  task automatic cs_configure(lbist_cfg_t cfg, int init, int master = MASTER_APB);
     cs_init = init;
     cs_settle = cfg.settle;
     cs_window = cfg.window;
     cs_length = cfg.length;
-    lbist_configure(MASTER_APB, cfg);
-    reg_write_ok(MASTER_APB, ADDR_CHAIN_CFG, 32'(cfg.length) |
-                 (32'(cfg.settle) << CHAIN_CFG_SE_SETTLE_LSB) |
-                 (32'(init) << CHAIN_CFG_INIT_CYCLES_LSB));
+    lbist_configure(master, cfg);
+    reg_write_ok(master, ADDR_CHAIN_CFG, chain_cfg_value(cfg, init));
   endtask
 
-  task automatic cs_start();
+  task automatic cs_start(int master = MASTER_APB);
     int unsigned unused;
-    logic [31:0] rdata;
     bit error;
-    int cycles;
     u_core.set_length(cs_length);
-    check(clb_model_access(MASTER_APB, 1, ADDR_COMMAND, 32'd1 << COMMAND_START_BIT, 15, unused) ==
-          0, "model refused compressed-scan START");
-    apb_transfer(1'b1, ADDR_COMMAND * 4, 32'd1 << COMMAND_START_BIT, 4'hF, rdata, error, cycles);
+    check(clb_model_access(master, 1, ADDR_COMMAND, 32'd1 << COMMAND_START_BIT, 15, unused) == 0,
+          "model refused compressed-scan START");
+    raw_write(master, ADDR_COMMAND, 32'd1 << COMMAND_START_BIT, error);
     check(!error, "compressed-scan START refused");
 
     // the write completes after it is served, so S cycles from here are enough

@@ -65,14 +65,24 @@
     return cfg;
   endfunction
 
+  // register values of a configuration
+  function automatic logic [31:0] chain_cfg_value(lbist_cfg_t cfg, int init);
+    return 32'(cfg.length) | (32'(cfg.settle) << CHAIN_CFG_SE_SETTLE_LSB) |
+        (32'(init) << CHAIN_CFG_INIT_CYCLES_LSB);
+  endfunction
+
+  function automatic logic [31:0] toggle_cfg_value(lbist_cfg_t cfg);
+    return 32'(cfg.toggle) | (32'(cfg.weight) << TOGGLE_CFG_WEIGHT_LSB) |
+        (32'(cfg.toggle_seed) << TOGGLE_CFG_SEED_LSB);
+  endfunction
+
   task automatic lbist_configure(int master, lbist_cfg_t cfg);
-    reg_write_ok(master, ADDR_CHAIN_CFG, 32'(cfg.length) | (32'(cfg.settle) << 16));
+    reg_write_ok(master, ADDR_CHAIN_CFG, chain_cfg_value(cfg, 0));
     reg_write_ok(master, ADDR_PATTERN_COUNT, 32'(cfg.patterns));
     reg_write_ok(master, ADDR_CAPTURE_CFG, 32'(cfg.window) | (32'(cfg.rotate) << 12) |
                  (32'(cfg.domains) << 16));
     reg_write_ok(master, ADDR_PULSE_CFG, cfg.pulses);
-    reg_write_ok(master, ADDR_TOGGLE_CFG, 32'(cfg.toggle) | (32'(cfg.weight) << 4) |
-                 (32'(cfg.toggle_seed) << 16));
+    reg_write_ok(master, ADDR_TOGGLE_CFG, toggle_cfg_value(cfg));
     reg_write_ok(master, ADDR_SEED_LO, cfg.seed[31:0]);
     reg_write_ok(master, ADDR_SEED_HI, cfg.seed[63:32]);
     reg_write_ok(master, ADDR_EXPECT_LO, cfg.expect_value[31:0]);
@@ -86,21 +96,13 @@
   // The model takes START first, because the shifts begin before the write has completed.
   task automatic lbist_start(int master, lbist_cfg_t cfg);
     int unsigned unused;
-    logic [31:0] rdata;
-    logic [1:0] status;
     bit error;
-    int cycles;
     u_core.set_length(cfg.length);
     arm_run(cfg.patterns, cfg.length, cfg.pulses);
     check_chain_in = 1'b1;
     check(clb_model_access(master, 1, ADDR_COMMAND, 32'd1 << COMMAND_START_BIT, 15, unused) == 0,
           "model refused START");
-    if (master == MASTER_TAP) begin
-      tap_access_raw(1'b1, ADDR_COMMAND, 32'd1 << COMMAND_START_BIT, rdata, status);
-      error = status != ACCESS_OK;
-    end else begin
-      apb_transfer(1'b1, ADDR_COMMAND * 4, 32'd1 << COMMAND_START_BIT, 4'hF, rdata, error, cycles);
-    end
+    raw_write(master, ADDR_COMMAND, 32'd1 << COMMAND_START_BIT, error);
     check(!error, "START refused");
     check(clb_model_num_shifts() == (cfg.patterns + 1) * cfg.length,
           $sformatf("model shifts %0d, expected %0d", clb_model_num_shifts(),
@@ -171,10 +173,9 @@
 
   bit irq_enabled = 1'b0;
 
-  task automatic lbist_run(int master, lbist_cfg_t cfg);
+  // the end of a started run, against the model
+  task automatic lbist_finish(int master, lbist_cfg_t cfg);
     bit seen;
-    lbist_configure(master, cfg);
-    lbist_start(master, cfg);
     wait_bist_done(run_cycles_formula(cfg) + 2000, seen);
     check(seen, "bist_done did not rise");
     if (!seen) return;
@@ -183,6 +184,12 @@
     if (irq_enabled) check(irq === 1'b1, "irq not raised after DONE");
     lbist_check_result(master, cfg, 1'b0);
     reg_write_ok(master, ADDR_STATUS, 32'd1 << STATUS_DONE_BIT);
+  endtask
+
+  task automatic lbist_run(int master, lbist_cfg_t cfg);
+    lbist_configure(master, cfg);
+    lbist_start(master, cfg);
+    lbist_finish(master, cfg);
   endtask
 
   task automatic test_lbist();
