@@ -619,6 +619,21 @@ The sweep tests print how often each outcome of their sweep occurred.
      - START refused with CONFIG_ERROR for TEST_ACTIVE clear, PATTERN_COUNT 0,
        CHAIN_LENGTH 0 and 4097, SEED 0, WEIGHT 5 and toggle seed 0
      - DR-2
+   * - ``config_accept_table``
+     - START at both sides of every rule of a valid configuration. The toggle
+       rule is walked over TOGGLE_CFG.ENABLE, WEIGHT 0, 1, 2 or 3, 4 and 5,
+       and a toggle seed of 0 or not. The other edges are TEST_MODE clear,
+       CHAIN_LENGTH 0, 1, 4096 and 4097, PATTERN_COUNT 0 and 1, SEED 0 or
+       set in one half only, and INIT_CYCLES 0, one below the mask code's
+       count, at it and 255. The LBIST rules are also tried in compressed scan
+       and INIT_CYCLES in LBIST, where they must not refuse. The model's
+       answer must match a table of the rules written in the test, and the
+       design must match both. A refused START ends with an error, sets
+       CONFIG_ERROR and leaves BUSY clear and the chains still. An accepted one
+       sets BUSY and runs, to the end against the model where the toggle
+       controls act and at the LBIST edges, and is otherwise stopped at once.
+       The lines cover both modes from both masters in each build
+     - register map
    * - ``lbist_clock_fault``
      - A stopped ``func_clk`` gives CLOCK_ERROR and its DOMAIN_FAULT bit,
        START is refused, and after the restart a run matches the model

@@ -339,6 +339,98 @@ static void test_registers(void) {
   check(clb_model_reg_known(0x010) == 1, "signature known after reset");
 }
 
+/* START against the specification's configuration rules, at both sides of every edge */
+struct start_case {
+  unsigned chain_cfg;
+  unsigned pattern_count;
+  unsigned toggle_cfg;
+  unsigned seed_lo;
+  unsigned seed_hi;
+  int valid;
+  const char *what;
+};
+
+static void check_start(int compressed, const struct start_case *c) {
+  char text[160];
+  int refused;
+  reg_write(1, 0x006, c->chain_cfg);
+  reg_write(1, 0x007, c->pattern_count);
+  reg_write(1, 0x00A, c->toggle_cfg);
+  reg_write(1, 0x00C, c->seed_lo);
+  reg_write(1, 0x00D, c->seed_hi);
+  refused = reg_write(1, 0x002, 1);
+  snprintf(text, sizeof text, "%s start, %s: %s", compressed ? "compressed" : "lbist", c->what,
+           c->valid ? "accepted" : "refused");
+  check(refused == !c->valid && ((reg_read(0x005) >> 8) & 1u) == (unsigned)refused &&
+            (reg_read(0x005) & 1u) == (unsigned)!refused,
+        text);
+  if (!refused) {
+    reg_write(1, 0x002, 2);
+    clb_model_run_idle();
+  }
+  reg_write(1, 0x005, 0x100);
+}
+
+static void test_start_rules(int chains, int channels, int code_cycles) {
+  /* enable, weight, toggle seed set, valid */
+  static const int toggle_rows[][4] = {
+      {0, 0, 0, 1}, {0, 0, 1, 1}, {0, 1, 0, 1}, {0, 1, 1, 1}, {0, 2, 0, 1}, {0, 2, 1, 1},
+      {0, 3, 0, 1}, {0, 3, 1, 1}, {0, 4, 0, 1}, {0, 4, 1, 1}, {0, 5, 0, 0}, {0, 5, 1, 0},
+      {1, 0, 0, 1}, {1, 0, 1, 1}, {1, 1, 0, 0}, {1, 1, 1, 1}, {1, 2, 0, 0}, {1, 2, 1, 1},
+      {1, 3, 0, 0}, {1, 3, 1, 1}, {1, 4, 0, 0}, {1, 4, 1, 1}, {1, 5, 0, 0}, {1, 5, 1, 0}};
+  const unsigned settle = 2u << 16;
+  const unsigned code = (unsigned)code_cycles << 24;
+  int compressed;
+  int i;
+
+  clb_model_init(chains, channels, 4, 8, 16);
+  for (compressed = 0; compressed < 2; compressed++) {
+    const unsigned init = compressed ? code : 0;
+    const struct start_case lbist_edges[] = {
+        {settle | 0, 2, 0, 1, 0, 0, "length 0"},
+        {settle | 1, 2, 0, 1, 0, 1, "length 1"},
+        {settle | 4096, 2, 0, 1, 0, 1, "length 4096"},
+        {settle | 4097, 2, 0, 1, 0, 0, "length 4097"},
+        {settle | 8, 0, 0, 1, 0, 0, "pattern count 0"},
+        {settle | 8, 1, 0, 1, 0, 1, "pattern count 1"},
+        {settle | 8, 2, 0, 0, 0, 0, "seed 0"},
+        {settle | 8, 2, 0, 0, 0x80000000u, 1, "seed high half only"},
+        {settle | 8, 2, 0, 0x00000001u, 0, 1, "seed low half only"},
+        {settle | 8 | (unsigned)(code_cycles - 1) << 24, 2, 0, 1, 0, 1, "init below the code"}};
+    const struct start_case compressed_edges[] = {
+        {settle | 8, 2, 0, 1, 0, 0, "init 0"},
+        {settle | 8 | (unsigned)(code_cycles - 1) << 24, 2, 0, 1, 0, 0, "init below the code"},
+        {settle | 8 | code, 2, 0, 1, 0, 1, "init at the code"},
+        {settle | 8 | 255u << 24, 2, 0, 1, 0, 1, "init 255"},
+        {settle | 0 | code, 0, 0, 0, 0, 1, "length, pattern count and seed 0"},
+        {settle | 4097 | code, 2, 0, 1, 0, 1, "length 4097"}};
+    const struct start_case *edges = compressed ? compressed_edges : lbist_edges;
+    int num_edges = compressed ? 6 : 10;
+    struct start_case c = {settle | 8 | init, 2, 0, 1, 0, 1, "base"};
+
+    clb_model_engine_reset();
+    reg_write(1, 0x008, 2000u | 0x000F0000u);
+    reg_write(1, 0x003, (unsigned)compressed);
+    c.valid = 0;
+    c.what = "test mode clear";
+    check_start(compressed, &c);
+    reg_write(1, 0x003, 0x2u | (unsigned)compressed);
+    clb_model_set_test_active(1);
+
+    for (i = 0; i < (int)(sizeof toggle_rows / sizeof toggle_rows[0]); i++) {
+      char what[64];
+      const int *row = toggle_rows[i];
+      snprintf(what, sizeof what, "toggle enable %d weight %d seed %s", row[0], row[1],
+               row[2] ? "set" : "0");
+      c.toggle_cfg = (unsigned)row[0] | (unsigned)row[1] << 4 | (row[2] ? 0x80000000u : 0);
+      c.valid = row[3];
+      c.what = what;
+      check_start(compressed, &c);
+    }
+    for (i = 0; i < num_edges; i++) check_start(compressed, &edges[i]);
+  }
+}
+
 static int run_cycles_formula(int length, int patterns, int settle, int window) {
   return 6 + settle + patterns * (length + 2 * settle + window) + length;
 }
@@ -855,6 +947,8 @@ static void test_runtime(void) {
 int main(void) {
   test_steps();
   test_registers();
+  test_start_rules(512, 8, 2);
+  test_start_rules(128, 4, 3);
   test_run_cycles();
   test_lbist_against_reference();
   test_rotate();

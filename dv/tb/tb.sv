@@ -400,6 +400,7 @@ module tb;
   `include "tb_tests_pulse.svh"
   `include "tb_tests_close.svh"
   `include "tb_tests_cs_close.svh"
+  `include "tb_tests_config.svh"
 
   initial begin
     int assertions_watched;
