@@ -642,6 +642,17 @@ The sweep tests print how often each outcome of their sweep occurred.
      - STOP in shift and in capture from each master, no result, BUSY low,
        then a run that matches the model
      - DR-3
+   * - ``start_clears_result``
+     - Fourteen runs in a row, each failing, passing (EXPECT set to the
+       model's signature) or stopped, with DONE left set or cleared before the
+       next START, so that a run and a STOP follow each kind of result. From
+       the completion of START, STATUS reads DONE, PASS and FAIL as 0 while
+       BUSY is set, and ``bist_done`` and ``bist_pass`` are 0 at every
+       ``bist_clk`` cycle until the run ends. A stopped run leaves all of them
+       clear, and a finished one gives the model's result. The compressed-scan
+       lines run their failing and stopped runs in compressed scan, with a
+       capture timeout as the result. Both masters, both builds
+     - register map
    * - ``lbist_stop_slow_domain``
      - A domain at 100 MHz with 4 pulses. STOP while it pulses, and a capture
        timeout, each followed at once by START. Every ``dom_clk`` pulse comes

@@ -401,6 +401,7 @@ module tb;
   `include "tb_tests_close.svh"
   `include "tb_tests_cs_close.svh"
   `include "tb_tests_config.svh"
+  `include "tb_tests_result.svh"
 
   initial begin
     int assertions_watched;
