@@ -1596,8 +1596,8 @@ Hand-chosen mutants
 
 ``dv/mutants_hand.tsv`` holds faults chosen by hand to show that a test sees
 a specific weakness, with the same columns and the ids h01 onward. They are
-not part of the drawn rows. All three faults lie in
-``clb_access_requester``.
+not part of the drawn rows. h01 to h03 lie in ``clb_access_requester`` and
+h04 onward in ``clb_csr``.
 
 .. list-table::
    :header-rows: 1
@@ -1623,6 +1623,30 @@ not part of the drawn rows. All three faults lie in
        (``can_issue`` takes ``link_next == LINK_READY`` in place of
        ``link_ready``)
      - ``unit/access_link``
+     - killed
+   * - h04
+     - START leaves STATUS.PASS as it was (its clear at START deleted)
+     - ``start_clears_result/small/500``
+     - killed
+   * - h05
+     - The toggle rule of a valid configuration takes ENABLE clear and WEIGHT
+       0 together (``!cfg.toggle_enable && cfg.toggle_weight == '0``), so
+       START is refused for ENABLE clear with WEIGHT not 0, and for ENABLE set
+       with WEIGHT 0, when the toggle seed is 0
+     - ``config_accept_table/small/510``
+     - killed
+   * - h06
+     - START leaves STATUS.DONE as it was
+     - ``start_clears_result/small/500``
+     - killed
+   * - h07
+     - START leaves STATUS.FAIL as it was
+     - ``start_clears_result/small/500``
+     - killed
+   * - h08
+     - The toggle rule drops its WEIGHT 0 term, so START is refused for
+       ENABLE set, WEIGHT 0 and a toggle seed of 0
+     - ``config_accept_table/small/510``
      - killed
 
 With the design's assertions off, h01 also fails runs 173 to 177 of
