@@ -175,3 +175,12 @@ Weaknesses
        is not set from the ports, so the ends of the range are reached only
        in the clock controller's unit testbench, which checks every report to
        the cycle.
+   * - The draw of ``scripts/mutants.py`` never picks a line of a statement
+       that spans several lines.
+     - A line is a candidate only if it holds a whole statement, so of the
+       start check in ``clb_csr`` only the INIT_CYCLES line can be drawn.
+       Faults of the toggle rule in that check are hand-chosen rows instead.
+   * - The draw's comparison swap splits a sized cast such as
+       ``INIT_CYCLES_WIDTH'(CODE_CYCLES)``.
+     - The changed line does not build, so a row drawn there would leave the
+       table and the fault it stands for would not be tried.
