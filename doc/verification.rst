@@ -653,6 +653,19 @@ The sweep tests print how often each outcome of their sweep occurred.
        lines run their failing and stopped runs in compressed scan, with a
        capture timeout as the result. Both masters, both builds
      - register map
+   * - ``command_without_start``
+     - COMMAND writes that start and stop nothing: data 0, every bit but
+       START and STOP, and from the APB START or STOP in the data with
+       PSTRB[0] clear (PSTRB 0xE, 0x2 and 0x0). Idle with a valid
+       configuration, with no result and after a failing and a passing run,
+       each write ends without error and leaves BUSY, CONFIG_ERROR, DONE,
+       PASS, FAIL, ``bist_done`` and ``bist_pass`` as they were, with no rise
+       of ``cut_scan_en``. With PATTERN_COUNT 0 they set no CONFIG_ERROR,
+       while START is refused. During an LBIST run, and a compressed-scan run
+       in the compressed lines, BUSY stays set and the run ends with the
+       model's result. A last START runs against the model. Both masters,
+       both builds
+     - register map
    * - ``lbist_stop_slow_domain``
      - A domain at 100 MHz with 4 pulses. STOP while it pulses, and a capture
        timeout, each followed at once by START. Every ``dom_clk`` pulse comes

@@ -402,6 +402,7 @@ module tb;
   `include "tb_tests_cs_close.svh"
   `include "tb_tests_config.svh"
   `include "tb_tests_result.svh"
+  `include "tb_tests_command.svh"
 
   initial begin
     int assertions_watched;
