@@ -1661,6 +1661,15 @@ h04 onward in ``clb_csr``.
        ENABLE set, WEIGHT 0 and a toggle seed of 0
      - ``config_accept_table/small/510``
      - killed
+   * - h09
+     - START is decoded from its data bit or its byte strobe, in place of
+       both, so a COMMAND write of 0 starts a run
+     - ``command_without_start/small/520``
+     - killed
+   * - h10
+     - STOP is decoded the same way, so a COMMAND write of 0 stops a run
+     - ``command_without_start/small/520``
+     - killed
 
 With the design's assertions off, h01 also fails runs 173 to 177 of
 ``reset_first_access``, and h02 fails every run of ``reset_write_cut``,
