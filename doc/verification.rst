@@ -935,6 +935,18 @@ The sweep tests print how often each outcome of their sweep occurred.
        the table of resets in mid-access gives for the time of the reset, is
        applied whole or not at all, and is never applied late or twice
      - reset alone, DR-15
+   * - ``irq_engine_reset``
+     - ``bist_rst_n`` alone at a random phase, for a little over one
+       ``bist_clk`` period up to many. With ``irq`` high after a run with
+       IRQ_ENABLE.DONE set, ``irq`` must read 0 at every ``pclk`` edge from one
+       ``bist_clk`` period plus four ``pclk`` periods after the assertion, and
+       must not rise again through the release, eight times that bound after
+       the next ``bist_clk`` edge and the reads that follow. With ``irq`` low,
+       in mid-run or with DONE set and IRQ_ENABLE clear, it must read 0
+       throughout. DONE and IRQ_ENABLE read 0 afterwards, and a last run raises
+       ``irq`` within the bound of DONE rising. ``pclk`` runs faster and slower
+       than ``bist_clk``
+     - reset alone, ``irq``
 
 ``reset_ratio`` captures the status of the first TAP access exactly at the
 specification's bound (9 ``tck`` plus 15 ``bist_clk`` periods after
@@ -1006,7 +1018,10 @@ Plusargs
      - 250, 50, 10, per test
      - Clock frequencies of ``reset_ratio`` (with ``+bist_mhz``), the
        lengthening of each master's half period in ps, and the number of
-       trials
+       trials. ``irq_engine_reset`` takes ``+pclk_mhz`` and ``+bist_mhz``
+   * - ``+rounds``
+     - 3
+     - Resets with ``irq`` high and low in ``irq_engine_reset``
    * - ``+instruction``
      - ``idcode``
      - Instruction loaded for ``cs_live_pins``

@@ -403,6 +403,7 @@ module tb;
   `include "tb_tests_config.svh"
   `include "tb_tests_result.svh"
   `include "tb_tests_command.svh"
+  `include "tb_tests_irq.svh"
 
   initial begin
     int assertions_watched;
