@@ -1685,6 +1685,15 @@ h04 onward in ``clb_csr``.
      - STOP is decoded the same way, so a COMMAND write of 0 stops a run
      - ``command_without_start/small/520``
      - killed
+   * - h11
+     - The flop that carries DONE and IRQ_ENABLE.DONE towards ``irq`` resets
+       to 1
+     - ``irq_engine_reset/small/530``
+     - killed
+   * - h12
+     - The same flop is not reset by ``bist_rst_n``
+     - ``irq_engine_reset/small/530``
+     - killed
 
 With the design's assertions off, h01 also fails runs 173 to 177 of
 ``reset_first_access``, and h02 fails every run of ``reset_write_cut``,
