@@ -643,15 +643,22 @@ The sweep tests print how often each outcome of their sweep occurred.
        then a run that matches the model
      - DR-3
    * - ``start_clears_result``
-     - Fourteen runs in a row, each failing, passing (EXPECT set to the
-       model's signature) or stopped, with DONE left set or cleared before the
-       next START, so that a run and a STOP follow each kind of result. From
-       the completion of START, STATUS reads DONE, PASS and FAIL as 0 while
-       BUSY is set, and ``bist_done`` and ``bist_pass`` are 0 at every
-       ``bist_clk`` cycle until the run ends. A stopped run leaves all of them
-       clear, and a finished one gives the model's result. The compressed-scan
-       lines run their failing and stopped runs in compressed scan, with a
-       capture timeout as the result. Both masters, both builds
+     - Fifteen runs in a row, each failing, passing (EXPECT set to the
+       model's signature), stopped early or stopped in its final unload, with
+       DONE left set or cleared before the next START, so that a run and a
+       STOP follow each kind of result. ``bist_done`` and ``bist_pass`` are 0
+       at every ``bist_clk`` cycle from the one before ``cut_scan_en`` rises
+       (cycle 1) until the run ends. STATUS reads DONE, PASS and FAIL as 0 at
+       every poll while BUSY is set, in a stopped run before and after the
+       STOP. The late STOP is written T - 3 - L/4 cycles after START and must
+       act in the final unload, which the count of shifts confirms. A stopped
+       run leaves DONE, PASS, FAIL and the pins clear with BUSY low, and a
+       finished one gives the model's result. After each result left set, a
+       STOP with no run in progress changes neither STATUS nor the pins. The
+       compressed-scan lines run their failing and early-stopped runs in
+       compressed scan, with a capture timeout as the result, and clear
+       CAPTURE_TIMEOUT before each of them and check it clear after START.
+       Both masters, both builds
      - register map
    * - ``command_without_start``
      - COMMAND writes that start and stop nothing: data 0, every bit but
