@@ -184,3 +184,8 @@ Weaknesses
        ``INIT_CYCLES_WIDTH'(CODE_CYCLES)``.
      - The changed line does not build, so a row drawn there would leave the
        table and the fault it stands for would not be tried.
+   * - ``start_clears_result`` ends its pin watch of a finished run at the
+       first rise of ``bist_done``, not at the model's end cycle.
+     - A ``bist_done`` that rose early on its own would end the watch and
+       pass. STATUS.DONE, of which the pin is a copy, is polled while BUSY is
+       set and must read 0 there.
