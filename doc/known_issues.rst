@@ -57,8 +57,13 @@ Weaknesses
    * - The isolated APB access latency is measured at exactly the target of 10
        ``pclk`` cycles.
      - There is no margin for a slower synchronizer.
-   * - The reference model runs the whole LBIST schedule when START is served.
-     - A very large P x L stalls the simulation for as long as the model runs.
+   * - The reference model runs the LBIST schedule when START is served, and
+       only up to 262,144 shifts.
+     - A longer run stalls the simulation for about 1.5 s at the largest P and
+       has no known signature in the model. ``lbist_check_result`` then skips
+       the signature comparison, as it does for unmasked X sources. No line of
+       the test lists runs that long to the end; ``config_accept_table``
+       starts one and stops it.
    * - The unmasked-X half of ``x_sources`` runs only in the four-state
        simulator.
      - Verilator is two-state and cannot carry X.

@@ -495,7 +495,7 @@ static unsigned compact(const unsigned char *out, unsigned code, unsigned *unkno
   return word & ~x_channels;
 }
 
-/* lbist schedule, run in full when START is accepted */
+/* lbist schedule, run when START is accepted */
 static void lbist_run(void) {
   unsigned length = model.regs.chain_cfg & 0x1FFFu;
   unsigned settle = (model.regs.chain_cfg >> 16) & 0x1Fu;
@@ -509,6 +509,7 @@ static void lbist_run(void) {
   unsigned char out[MAX_CHAINS];
   long long index = 0;
   int x_seen = 0;
+  int truncated = 0;
   unsigned p, k;
 
   core_resize((int)length);
@@ -521,11 +522,16 @@ static void lbist_run(void) {
   model.lbist.chain_in =
       (unsigned *)calloc((size_t)model.lbist.stored_shifts + 1, sizeof(unsigned) * CHAIN_IN_WORDS);
 
-  for (p = 0; p <= patterns; p++) {
+  /* A run longer than the stored shifts is modelled only that far and has no known signature,
+   * because the largest PATTERN_COUNT would take the model minutes at START. */
+  for (p = 0; p <= patterns && !truncated; p++) {
     for (k = 0; k < length; k++) {
+      if (index == model.lbist.stored_shifts) {
+        truncated = 1;
+        break;
+      }
       phase_shift(hold, chain_in);
-      if (index < model.lbist.stored_shifts)
-        memcpy(model.lbist.chain_in + (size_t)index * CHAIN_IN_WORDS, chain_in, sizeof(chain_in));
+      memcpy(model.lbist.chain_in + (size_t)index * CHAIN_IN_WORDS, chain_in, sizeof(chain_in));
       core_shift(chain_in, out);
 
       /* the unload of pattern 0 holds the core's unknown start state */
@@ -541,14 +547,14 @@ static void lbist_run(void) {
       q = clb_model_toggle_step(q);
       index++;
     }
-    if (p < patterns && core_capture_pattern(p)) {
+    if (!truncated && p < patterns && core_capture_pattern(p)) {
       model.lbist.faulted = 1;
       break;
     }
   }
 
   model.lbist.signature = misr;
-  model.lbist.signature_known = !x_seen && !model.lbist.faulted;
+  model.lbist.signature_known = !x_seen && !model.lbist.faulted && !truncated;
   model.lbist.run_cycles =
       6LL + settle + (long long)patterns * (length + 2LL * settle + window) + length;
 }

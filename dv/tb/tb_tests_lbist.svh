@@ -89,8 +89,11 @@
     reg_write_ok(master, ADDR_EXPECT_HI, cfg.expect_value[63:32]);
   endtask
 
+  // saturates at the largest int, as the model's figure does
   function automatic int run_cycles_formula(lbist_cfg_t cfg);
-    return 6 + cfg.settle + cfg.patterns * (cfg.length + 2 * cfg.settle + cfg.window) + cfg.length;
+    longint cycles = 6 + cfg.settle +
+        longint'(cfg.patterns) * (cfg.length + 2 * cfg.settle + cfg.window) + cfg.length;
+    return cycles > 64'h7FFF_FFFF ? 32'h7FFF_FFFF : int'(cycles);
   endfunction
 
   // The model takes START first, because the shifts begin before the write has completed.
