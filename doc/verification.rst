@@ -621,18 +621,24 @@ The sweep tests print how often each outcome of their sweep occurred.
      - DR-2
    * - ``config_accept_table``
      - START at both sides of every rule of a valid configuration. The toggle
-       rule is walked over TOGGLE_CFG.ENABLE, WEIGHT 0, 1, 2 or 3, 4 and 5,
-       and a toggle seed of 0 or not. The other edges are TEST_MODE clear,
-       CHAIN_LENGTH 0, 1, 4096 and 4097, PATTERN_COUNT 0 and 1, SEED 0 or
-       set in one half only, and INIT_CYCLES 0, one below the mask code's
-       count, at it and 255. The LBIST rules are also tried in compressed scan
-       and INIT_CYCLES in LBIST, where they must not refuse. The model's
-       answer must match a table of the rules written in the test, and the
-       design must match both. A refused START ends with an error, sets
-       CONFIG_ERROR and leaves BUSY clear and the chains still. An accepted one
-       sets BUSY and runs, to the end against the model where the toggle
-       controls act and at the LBIST edges, and is otherwise stopped at once.
-       The lines cover both modes from both masters in each build
+       rule is walked over TOGGLE_CFG.ENABLE, WEIGHT 0, 1, 2 or 3, 4 and 5
+       with a toggle seed of 0 or not, and WEIGHT 6 and 7 with a seed set. A
+       toggle seed of 0x8000 is also tried with ENABLE set and WEIGHT 4. The
+       other edges are CHAIN_LENGTH 0, 1, 4096, 4097 and 8191, PATTERN_COUNT
+       0, 1 and 0xFFFFFF, SEED 0, set in one half only, bit 63 only and bit 31
+       only, INIT_CYCLES 0, one below the mask code's count, at it and 255,
+       and TEST_MODE clear. The LBIST rules are also tried in compressed scan
+       and INIT_CYCLES in LBIST, where they must not refuse. START with
+       TEST_MODE set and TEST_ACTIVE clear is tried in ``lbist_clock_fault``.
+       The model's answer must match a table of the rules written in the test,
+       and the design must match both. A refused START ends with an error,
+       sets CONFIG_ERROR and leaves BUSY clear and the chains still. An
+       accepted one sets BUSY and runs. It runs to the end against the model
+       with ENABLE set, with ENABLE clear at WEIGHT 2 or 3 and a toggle seed of
+       0, and in LBIST at CHAIN_LENGTH 1 and 4096 (with PATTERN_COUNT 1),
+       PATTERN_COUNT 1 and every SEED that is not 0. Every other accepted
+       START, PATTERN_COUNT 0xFFFFFF included, is stopped as soon as it has
+       started. The lines cover both modes from both masters in each build
      - register map
    * - ``lbist_clock_fault``
      - A stopped ``func_clk`` gives CLOCK_ERROR and its DOMAIN_FAULT bit,

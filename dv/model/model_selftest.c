@@ -377,7 +377,9 @@ static void test_start_rules(int chains, int channels, int code_cycles) {
       {0, 0, 0, 1}, {0, 0, 1, 1}, {0, 1, 0, 1}, {0, 1, 1, 1}, {0, 2, 0, 1}, {0, 2, 1, 1},
       {0, 3, 0, 1}, {0, 3, 1, 1}, {0, 4, 0, 1}, {0, 4, 1, 1}, {0, 5, 0, 0}, {0, 5, 1, 0},
       {1, 0, 0, 1}, {1, 0, 1, 1}, {1, 1, 0, 0}, {1, 1, 1, 1}, {1, 2, 0, 0}, {1, 2, 1, 1},
-      {1, 3, 0, 0}, {1, 3, 1, 1}, {1, 4, 0, 0}, {1, 4, 1, 1}, {1, 5, 0, 0}, {1, 5, 1, 0}};
+      {1, 3, 0, 0}, {1, 3, 1, 1}, {1, 4, 0, 0}, {1, 4, 1, 1}, {1, 5, 0, 0}, {1, 5, 1, 0},
+      {0, 6, 0, 0}, {0, 6, 1, 0}, {0, 7, 0, 0}, {0, 7, 1, 0}, {1, 6, 0, 0}, {1, 6, 1, 0},
+      {1, 7, 0, 0}, {1, 7, 1, 0}};
   const unsigned settle = 2u << 16;
   const unsigned code = (unsigned)code_cycles << 24;
   int compressed;
@@ -391,10 +393,13 @@ static void test_start_rules(int chains, int channels, int code_cycles) {
         {settle | 1, 2, 0, 1, 0, 1, "length 1"},
         {settle | 4096, 2, 0, 1, 0, 1, "length 4096"},
         {settle | 4097, 2, 0, 1, 0, 0, "length 4097"},
+        {settle | 8191, 2, 0, 1, 0, 0, "length 8191"},
         {settle | 8, 0, 0, 1, 0, 0, "pattern count 0"},
         {settle | 8, 1, 0, 1, 0, 1, "pattern count 1"},
+        {settle | 8, 0xFFFFFFu, 0, 1, 0, 1, "pattern count 0xFFFFFF"},
         {settle | 8, 2, 0, 0, 0, 0, "seed 0"},
-        {settle | 8, 2, 0, 0, 0x80000000u, 1, "seed high half only"},
+        {settle | 8, 2, 0, 0, 0x80000000u, 1, "seed bit 63 only"},
+        {settle | 8, 2, 0, 0x80000000u, 0, 1, "seed bit 31 only"},
         {settle | 8, 2, 0, 0x00000001u, 0, 1, "seed low half only"},
         {settle | 8 | (unsigned)(code_cycles - 1) << 24, 2, 0, 1, 0, 1, "init below the code"}};
     const struct start_case compressed_edges[] = {
@@ -405,7 +410,7 @@ static void test_start_rules(int chains, int channels, int code_cycles) {
         {settle | 0 | code, 0, 0, 0, 0, 1, "length, pattern count and seed 0"},
         {settle | 4097 | code, 2, 0, 1, 0, 1, "length 4097"}};
     const struct start_case *edges = compressed ? compressed_edges : lbist_edges;
-    int num_edges = compressed ? 6 : 10;
+    int num_edges = compressed ? 6 : 13;
     struct start_case c = {settle | 8 | init, 2, 0, 1, 0, 1, "base"};
 
     clb_model_engine_reset();
@@ -942,6 +947,22 @@ static void test_runtime(void) {
   check(seconds < 3.0, "full size run time");
   check(clb_model_num_shifts() == 5 * 4096, "full size shifts");
   printf("full size run (512 chains, L 4096, P 4) took %.2f s\n", seconds);
+
+  reg_write(1, 0x002, 2);
+  clb_model_run_idle();
+
+  /* longest run, modelled only as far as the stored shifts */
+  begin = clock();
+  setup_lbist(8, 0xFFFFFF, 2, 2000, 0x00FF0000u, 0, 0x80000041u, 1);
+  check(reg_write(1, 0x002, 1) == 0, "longest run start");
+  seconds = (double)(clock() - begin) / CLOCKS_PER_SEC;
+  check(seconds < 3.0, "longest run time");
+  check(clb_model_num_shifts() == 8 << 24, "longest run shifts");
+  check(clb_model_expected_run_cycles() == 0x7FFFFFFF, "longest run cycles saturate");
+  check(clb_model_signature_known() == 0, "longest run signature unknown");
+  reg_write(1, 0x002, 2);
+  clb_model_run_idle();
+  printf("longest run (512 chains, L 8, P 0xFFFFFF) took %.2f s to start\n", seconds);
 }
 
 int main(void) {

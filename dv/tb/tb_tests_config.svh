@@ -11,7 +11,7 @@
     bit valid;
   } config_toggle_row_t;
 
-  localparam config_toggle_row_t CONFIG_TOGGLE_TABLE[20] = '{
+  localparam config_toggle_row_t CONFIG_TOGGLE_TABLE[24] = '{
       '{1'b0, 3'd0, 1'b0, 1'b1},
       '{1'b0, 3'd0, 1'b1, 1'b1},
       '{1'b0, 3'd1, 1'b0, 1'b1},
@@ -31,7 +31,11 @@
       '{1'b1, 3'd4, 1'b0, 1'b0},
       '{1'b1, 3'd4, 1'b1, 1'b1},
       '{1'b1, 3'd5, 1'b0, 1'b0},
-      '{1'b1, 3'd5, 1'b1, 1'b0}
+      '{1'b1, 3'd5, 1'b1, 1'b0},
+      '{1'b0, 3'd6, 1'b1, 1'b0},
+      '{1'b0, 3'd7, 1'b1, 1'b0},
+      '{1'b1, 3'd6, 1'b1, 1'b0},
+      '{1'b1, 3'd7, 1'b1, 1'b0}
   };
 
   // A STOP from the TAP is served about 900 cycles after the START it follows, so every LBIST run
@@ -189,6 +193,13 @@
                            cfg.toggle_seed));
     end
 
+    // WEIGHT 4 reads toggle SEED bit 15 in the first shift
+    cfg = base;
+    cfg.toggle = 1'b1;
+    cfg.weight = 4;
+    cfg.toggle_seed = 16'h8000;
+    config_add(cfg, init, 1'b1, 1'b1, "ENABLE 1 WEIGHT 4 toggle SEED 8000");
+
     if (!compressed) begin
       // CHAIN_LENGTH
       cfg = base;
@@ -197,9 +208,13 @@
       cfg.length = 1;
       config_add(cfg, 0, 1'b1, 1'b1, "CHAIN_LENGTH 1");
       cfg.length = 4096;
-      config_add(cfg, 0, 1'b1, 1'b0, "CHAIN_LENGTH 4096");
+      cfg.patterns = 1;
+      config_add(cfg, 0, 1'b1, 1'b1, "CHAIN_LENGTH 4096");
+      cfg.patterns = base.patterns;
       cfg.length = 4097;
       config_add(cfg, 0, 1'b0, 1'b0, "CHAIN_LENGTH 4097");
+      cfg.length = 8191;
+      config_add(cfg, 0, 1'b0, 1'b0, "CHAIN_LENGTH 8191");
 
       // PATTERN_COUNT
       cfg = base;
@@ -207,6 +222,8 @@
       config_add(cfg, 0, 1'b0, 1'b0, "PATTERN_COUNT 0");
       cfg.patterns = 1;
       config_add(cfg, 0, 1'b1, 1'b1, "PATTERN_COUNT 1");
+      cfg.patterns = 24'hFF_FFFF;
+      config_add(cfg, 0, 1'b1, 1'b0, "PATTERN_COUNT FFFFFF");
 
       // SEED
       cfg = base;
@@ -216,6 +233,10 @@
       config_add(cfg, 0, 1'b1, 1'b1, "SEED in SEED_LO only");
       cfg.seed = {32'($urandom_range(1, 32'hFFFF_FFFF)), 32'd0};
       config_add(cfg, 0, 1'b1, 1'b1, "SEED in SEED_HI only");
+      cfg.seed = 64'h8000_0000_0000_0000;
+      config_add(cfg, 0, 1'b1, 1'b1, "SEED bit 63 only");
+      cfg.seed = 64'h0000_0000_8000_0000;
+      config_add(cfg, 0, 1'b1, 1'b1, "SEED bit 31 only");
 
       // INIT_CYCLES has no rule in LBIST mode
       config_add(base, code_cycles - 1, 1'b1, 1'b0, "LBIST with INIT_CYCLES below the mask code");
