@@ -1878,7 +1878,7 @@ Results
      - ``make mutants``
    * - Hand-chosen faults
      - every one killed
-     - h01, h02 and h03 killed
+     - h01 to h12 killed
      - ``make mutants``
    * - Formal proofs
      - every task passes

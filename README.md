@@ -99,9 +99,9 @@ Each figure names the make target that measured it. Targets are those of the spe
 | minimum phase separation of the phase shifter outputs (cycles) | at least 4,111 | 88,568,332,018,364 | 358,776,460,562,867 | `make test` (galois check) |
 | line and branch coverage of `rtl/` | at least 90 % | 97.8 % of 1,068 lines, 97.9 % of 1,281 branches (both builds merged) | | `make coverage` |
 | cover points of the test plan | every bin hit | every bin hit in both builds | | `make coverage` |
-| drawn mutants (32 rows), hand-chosen faults of 3 | every survivor proved equivalent or waived, at most 2 waived, every hand-chosen fault killed | 31 killed and 1 proved equivalent, all three hand-chosen faults killed | | `make mutants` |
+| drawn mutants (32 rows), hand-chosen faults of 12 | every survivor proved equivalent or waived, at most 2 waived, every hand-chosen fault killed | 31 killed and 1 proved equivalent, all 12 hand-chosen faults killed | | `make mutants` |
 | access-handshake proofs | every task passes | seven properties unbounded, progress bounded at 144 steps | | `make formal` |
 | access-handshake progress with the free synchronizer latency | proved | unbounded, APB 23 minutes, TAP 18 minutes (outside CI) | | `make formal-proof-access.apb_progress_lemmas`, `make formal-proof-access.tap_progress_lemmas` |
-| `make ci-full` from a clean clone, 8 cores | half an hour | 25 minutes, 550 passed, 0 failed | | `.ci/run` |
+| `make ci-full` from a clean clone, 8 cores | half an hour | 17 minutes, 610 passed, 0 failed | | `.ci/run` |
 
 `make pnr` lays out each build whole (both are under 40,000 cells) from one configuration, `syn/config.mk`, and one constraint file, `syn/clb.sdc`, shared by both builds.
