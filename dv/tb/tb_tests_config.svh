@@ -69,7 +69,6 @@
                              bit run_through, string what);
     int unsigned unused;
     logic [31:0] status;
-    bit error;
     int rises;
     int shifts;
     $display("%s: the rules %s START%s", what, valid ? "accept" : "refuse",
@@ -109,12 +108,7 @@
     check(scan_en_rises != rises, {what, ": cut_scan_en did not rise after an accepted START"});
     if (!run_through) begin
       reg_write_ok(master, ADDR_COMMAND, 32'd1 << COMMAND_STOP_BIT);
-      wait_stopped(200);
-      wait_bist_cycles(4);
-      check(cut_scan_en === 1'b0 && bist_done === 1'b0,
-            {what, ": cut_scan_en or bist_done high after STOP"});
-      reg_read(master, ADDR_STATUS, status, error);
-      check(status[STATUS_DONE_BIT+:3] === 3'b000, {what, ": DONE, PASS or FAIL set after STOP"});
+      check_stopped(master, what);
       return;
     end
 

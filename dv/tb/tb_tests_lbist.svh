@@ -134,6 +134,18 @@
     clb_model_run_idle();
   endtask
 
+  // a run ended by STOP leaves no result
+  task automatic check_stopped(int master, string what);
+    logic [31:0] status;
+    bit error;
+    wait_stopped(200);
+    wait_bist_cycles(4);
+    check(cut_scan_en === 1'b0, {what, ": cut_scan_en high after STOP"});
+    check(bist_done === 1'b0, {what, ": bist_done after STOP"});
+    reg_read(master, ADDR_STATUS, status, error);
+    check(status[STATUS_DONE_BIT+:3] === 3'b000, {what, ": DONE, PASS or FAIL set after STOP"});
+  endtask
+
   // results after bist_done, against the model and the formula
   task automatic lbist_check_result(int master, lbist_cfg_t cfg, bit timed_out);
     logic [31:0] status;
@@ -309,12 +321,7 @@
     end
     check(!error, "STOP refused");
     void'(clb_model_access(master, 1, ADDR_COMMAND, 32'd1 << COMMAND_STOP_BIT, 15, rdata));
-    wait_stopped(200);
-    wait_bist_cycles(4);
-    check(cut_scan_en === 1'b0, "cut_scan_en high after STOP");
-    check(bist_done === 1'b0, "bist_done after STOP");
-    reg_read(master, ADDR_STATUS, rdata, error);
-    check(rdata[STATUS_DONE_BIT+:3] === 3'b000, "DONE, PASS or FAIL set after STOP");
+    check_stopped(master, in_capture ? "STOP in capture" : "STOP in shift");
     reg_read(master, ADDR_PATTERN_INDEX, rdata, error);
   endtask
 
